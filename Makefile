@@ -1,0 +1,72 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+
+RTL_F := rtl/erd_gate.f
+MODELS_F := dv/models/models.f
+TB_F := dv/tb/tb.f
+SIZES := SMALL PNR FULL
+size_define = $(if $(filter FULL,$(1)),,+define+ERD_SIZE_$(1))
+slang_define = $(if $(filter FULL,$(1)),,-D ERD_SIZE_$(1))
+
+VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS)
+
+.PHONY: ci lint elab test unit-test top-test synth pnr model clean
+
+ci: lint elab test
+
+# LINT
+lint: $(addprefix lint-,$(SIZES))
+
+lint-%:
+	verilator --lint-only -Wall $(call size_define,$*) -f $(MODELS_F) -f $(RTL_F) --top-module erd_gate
+	slang --top erd_gate $(call slang_define,$*) -f $(MODELS_F) -f $(RTL_F)
+
+# ELABORATION
+elab: $(addprefix elab-,SMALL FULL)
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab_$*.log -p "read_slang $(call slang_define,$*) \
+	  $$(sed 's/^/ /' $(RTL_F) | tr '\n' ' ') ; read_verilog -lib $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.sv \
+	  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v ; \
+	  hierarchy -check -top erd_gate ; proc ; opt_clean ; check -assert ; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	@echo "elab $*: passed"
+
+# TESTS
+test: unit-test top-test
+
+unit-test:
+	@mkdir -p $(BUILD)/unit
+	@pass=0; fail=0; \
+	for unit in wrappers booth order_table exposure; do \
+	  list=dv/unit/$$unit.f; [ -f $$list ] || { echo "missing $$list"; fail=$$((fail+1)); continue; }; \
+	  top=$$(grep -o 'erd_[a-z_]*_tb' $$list | tail -1); \
+	  if $(VERILATOR_SIM) +define+ERD_SIZE_SMALL -Mdir $(BUILD)/unit/$$unit -f $$list --top-module $$top \
+	       > $(BUILD)/unit/$$unit.build.log 2>&1 && \
+	     $(BUILD)/unit/$$unit/V$$top +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/unit/$$unit.log 2>&1 && \
+	     grep -q ' 0 failed' $(BUILD)/unit/$$unit.log; then \
+	    pass=$$((pass+1)); echo "PASS unit $$unit"; \
+	  else fail=$$((fail+1)); echo "FAIL unit $$unit (see $(BUILD)/unit/$$unit*.log)"; fi; \
+	done; \
+	echo "unit: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+top-test:
+	@$(MAKE) --no-print-directory -f dv/tests/tests.mk BUILD=$(BUILD) JOBS=$(JOBS)
+
+# OUTSIDE CI
+synth:
+	$(MAKE) -C syn synth FLOW_HOME=$(FLOW_HOME)
+
+pnr:
+	$(MAKE) -C syn pnr FLOW_HOME=$(FLOW_HOME)
+
+-include dv/murphi/model.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,996 @@
+Erdre-PTR interface specification
+==================================
+
+Erdre-PTR is an inline pre-trade risk gate. Client orders arrive on one AXI4-Stream, are forwarded at
+once to the exchange encoder on the egress stream, and receive an accept or reject verdict exactly 32
+cycles after their first beat on a separate verdict channel. Execution reports from the exchange, a
+reference price feed, a time-of-day input, a kill pin and a 32-bit AXI4-Lite port complete the
+interface. An audit stream carries one record per verdict, per report and per gate-originated cancel.
+
+This document is the reference for verification. Every number and rule that a testbench needs is
+given here once. Where it and the RTL disagree, this document decides which one is fixed.
+
+The sizes below are those of the full build. Two smaller builds exist and differ only in table depths.
+
+.. list-table:: Build sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Full
+     - Layout (``ERD_SIZE_PNR``)
+     - Test (``ERD_SIZE_SMALL``)
+   * - Instruments (instrument and reference price tables)
+     - 32,768
+     - 4,096
+     - 256
+   * - Accounts
+     - 1,024
+     - 1,024
+     - 64
+   * - Open-order sets x ways
+     - 16,384 x 4
+     - 1,024 x 4
+     - 16 x 4
+   * - Position sets x ways
+     - 16,384 x 4
+     - 1,024 x 4
+     - 16 x 4
+   * - Sessions
+     - 32
+     - 32
+     - 32
+
+Ports
+-----
+
+There is one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every input is
+sampled and every output is driven on the rising edge of ``clk``, except ``rst_n`` and ``kill_pin``.
+
+.. list-table:: Ports of erd_gate
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 425 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released through a two-flop synchronizer
+   * - ``tod_ns``
+     - in
+     - 64
+     - Time of day in ns, synchronous to ``clk``
+   * - ``kill_pin``
+     - in
+     - 1
+     - Asynchronous global kill, active high, level sensitive
+   * - ``s_order_tvalid``, ``s_order_tready``, ``s_order_tdata``, ``s_order_tlast``
+     - in/out/in/in
+     - 1/1/256/1
+     - Order stream, two beats per order
+   * - ``s_report_tvalid``, ``s_report_tready``, ``s_report_tdata``, ``s_report_tlast``
+     - in/out/in/in
+     - 1/1/256/1
+     - Execution report stream, one beat per report
+   * - ``s_ref_tvalid``, ``s_ref_tready``, ``s_ref_tdata``
+     - in/out/in
+     - 1/1/128
+     - Reference price feed, one beat per update
+   * - ``m_egress_tvalid``, ``m_egress_tready``, ``m_egress_tdata``, ``m_egress_tlast``, ``m_egress_tuser``
+     - out/in/out/out/out
+     - 1/1/256/1/33
+     - Egress stream to the exchange encoder, two beats per record
+   * - ``verdict_valid``
+     - out
+     - 1
+     - One-cycle pulse per order, no ready
+   * - ``verdict_accept``, ``verdict_reason``
+     - out
+     - 1/8
+     - Accept flag and reject reason (0 on accept)
+   * - ``verdict_session``, ``verdict_client_order_id``, ``verdict_sequence``
+     - out
+     - 8/64/32
+     - Session field, client order id and sequence number of the order
+   * - ``m_audit_tvalid``, ``m_audit_tready``, ``m_audit_tdata``, ``m_audit_tlast``
+     - out/in/out/out
+     - 1/1/256/1
+     - Audit stream, two beats per record
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 12-bit address, 32-bit data
+     - AXI4-Lite slave without ``prot``; ``wstrb`` is ignored and every write is a whole word
+
+Reset and initialization
+------------------------
+
+The gate has a single clock domain, so a reset always resets all of it. While ``rst_n`` is low and
+for two cycles after it rises, the gate is in reset: every ``tready``, ``awready``, ``wready`` and
+``arready`` is low, and ``m_egress_tvalid``, ``m_audit_tvalid``, ``verdict_valid``, ``s_axil_bvalid``
+and ``s_axil_rvalid`` are low.
+
+A reset in mid-traffic ends everything in flight. Orders whose verdict was not yet given get none.
+A record partly sent on egress or audit is cut, and the receiver must discard it. Kill bits,
+sessions, shadow and active configuration, staging banks, counters, sequence numbers and the epoch
+return to zero. Table contents are not reset in the arrays, but the init sequencer clears them.
+
+After reset the init sequencer writes the empty row (all zero) to every row of every table, one row
+per cycle, for as many cycles as the deepest table has rows (32,768 at full size, 256 in the test
+build). The AXI4-Lite port is open during init, but every table command and every COMMIT is refused
+with SLVERR until STATUS.init_done is set. The three input streams open in the cycle after init
+ends. That cycle is a phase-0 cycle, and from then on the phase is the cycle count since that cycle
+modulo 4.
+
+Windows and pacing
+------------------
+
+Time is cut into windows of four cycles (phases 0 to 3). Each input stream takes at most one
+transfer start per window: one order first beat, one report beat and one reference price beat. After
+a start, that stream's ``tready`` is low for the rest of the window, except that ``s_order_tready``
+is high in the cycle right after an order's first beat for its second beat. An idle stream whose
+window has no start yet has ``tready`` high, unless the egress rule below holds the order stream off.
+One order and one report per window therefore never see backpressure while egress is ready.
+
+The arrival cycle of an order is the cycle of its first-beat handshake (t0). That of a report or
+reference price update is the cycle of its handshake.
+
+Order record
+------------
+
+An order is two beats. The keys are in beat 0. Price is a signed two's complement number of
+instrument increments.
+
+.. list-table:: Order beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - 7:0
+     - kind
+     - 0x4F
+   * - 15:8
+     - type
+     - 0 new, 1 cancel, 2 replace
+   * - 23:16
+     - side
+     - 0 buy, 1 sell
+   * - 31:24
+     - session
+     - 0 to 31
+   * - 47:32
+     - account
+     - below the account count
+   * - 63:48
+     - instrument
+     - below the instrument count
+   * - 127:64
+     - client order id
+     - any
+   * - 255:128
+     - client data
+     - forwarded only
+
+.. list-table:: Order beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - 39:0
+     - price
+     - signed
+   * - 63:40
+     - reserved
+     - forwarded only
+   * - 95:64
+     - quantity
+     - unsigned
+   * - 255:96
+     - client data
+     - forwarded only
+
+A cancel names the order to cancel by session and client order id and must carry its account and
+instrument. A replace does the same and carries the new price and the new open quantity. Price and
+quantity of a cancel are ignored.
+
+Framing rules:
+
+- The beat in the cycle right after a first beat is the second beat. If ``s_order_tvalid`` is low in
+  that cycle, the order is truncated and a later beat starts a new order.
+- A first beat with ``tlast`` = 1 is a one-beat record. A second beat with ``tlast`` = 0 is still the
+  second beat.
+- A truncated order, a one-beat record, a second beat without ``tlast``, and a kind other than 0x4F
+  are framing errors (reason FRAMING).
+- A type above 2 or a side above 1 is a bad field (reason BAD_FIELD).
+
+Every order first beat receives exactly one verdict, framing errors included.
+
+Report record
+-------------
+
+A report is one beat with ``tlast`` = 1.
+
+.. list-table:: Report beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - 7:0
+     - kind
+     - 0x52
+   * - 15:8
+     - report type
+     - 0 exchange ack, 1 partial fill, 2 full fill, 3 cancel ack, 4 exchange reject, 5 unsolicited cancel
+   * - 23:16
+     - request answered
+     - 0 new, 1 cancel, 2 replace
+   * - 31:24
+     - session
+     - 
+   * - 47:32
+     - account
+     - 
+   * - 63:48
+     - instrument
+     - 
+   * - 127:64
+     - client order id
+     - 
+   * - 167:128
+     - price
+     - signed: fill price, or the live price for an ack or reject of a replace
+   * - 175:168
+     - reserved
+     - 
+   * - 207:176
+     - quantity
+     - fill quantity, or the live open quantity for an ack or reject of a replace
+   * - 255:208
+     - exchange data
+     - ignored
+
+A report with ``tlast`` = 0 or a kind other than 0x52 is malformed (FRAMING), and one with a report
+type above 5 or a request above 2 is malformed (BAD_FIELD). A malformed report changes no state and is
+counted.
+
+Reference price beat
+--------------------
+
+.. list-table:: Reference price beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - 7:0
+     - kind
+     - 0x50 (other values are ignored, and the beat changes nothing)
+   * - 15:8
+     - flags
+     - bit 0 clears the reference (it becomes missing)
+   * - 31:16
+     - instrument
+     - out-of-range values are ignored
+   * - 71:32
+     - price
+     - signed
+   * - 127:72
+     - reserved
+     - 
+
+An update is stamped with ``tod_ns`` of its arrival cycle. An order sees every update that arrived in
+an earlier cycle than its first beat and none that arrived in the same or a later cycle.
+
+Egress
+------
+
+Every order is forwarded beat by beat, in arrival order, through a 16-beat skid buffer. Its first beat
+can appear on egress in the cycle after its arrival. ``m_egress_tlast`` is 1 on the second beat of every
+record and only there. An order with a framing error is still sent as a whole two-beat record: a
+missing second beat is sent as all zeros. The data of every beat that arrived is forwarded unchanged.
+
+.. list-table:: Egress tuser
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - gate originated (1 for a cancel made by the kill walker)
+   * - 32:1
+     - sequence number: the order's sequence number, or the gate cancel sequence number
+
+``s_order_tready`` is lowered only when the skid buffer has no room for another whole order beyond
+those already accepted. Egress backpressure never moves a verdict. Gate-originated cancels enter egress
+only between records. Their beat 0 has kind 0x4F, type 1, the entry's side, session, account,
+instrument and client order id and zero client data. Their beat 1 is all zero.
+
+Sequence numbers count from 0 after reset, modulo 2^32. Orders are numbered in arrival order, reports
+in arrival order, and gate cancels in the order they are issued, each with its own counter.
+
+Verdict
+-------
+
+The verdict of an order whose first beat arrived in cycle t0 is presented in cycle t0 + 32 with
+``verdict_valid`` = 1, regardless of any other traffic, egress or audit backpressure, configuration
+commit or kill. ``verdict_accept`` is 1 and ``verdict_reason`` is 0 for an accepted order.
+``verdict_session`` and ``verdict_client_order_id`` repeat the order's fields, and
+``verdict_sequence`` its sequence number. Verdicts are in arrival order, one per order.
+
+Event order
+-----------
+
+Orders and reports change shared state (open orders, positions, credit, buckets). Their effect is that
+of applying them one at a time in arrival order, with a report before an order that arrived in the same
+cycle. Every order sees the decided effect of every earlier order and report, including one that
+arrived in the previous cycle. The reference model applies events in exactly this order.
+
+Walker visits and register accesses to state tables are also events of this sequence. Each one takes
+the report slot of a window in which no report arrived and is ordered after a report or order of the
+window before. Their position in the sequence is not otherwise fixed.
+
+Reject reasons
+--------------
+
+A verdict carries only the highest-priority failing reason. A lower code has priority.
+
+.. list-table:: Reasons
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Applies to
+     - Rule
+   * - 0x00
+     - NONE
+     - 
+     - accepted
+   * - 0x01
+     - FRAMING
+     - all
+     - framing error
+   * - 0x02
+     - BAD_FIELD
+     - all
+     - type or side out of range
+   * - 0x03
+     - GATE_DISABLED
+     - all
+     - CONTROL.enable was 0 in cycle t0 + 1
+   * - 0x04
+     - UNKNOWN_SESSION
+     - all
+     - session field 32 or above, or the session is not enabled
+   * - 0x05
+     - UNKNOWN_ACCOUNT
+     - all
+     - account field out of range, or its account row is not valid
+   * - 0x06
+     - UNKNOWN_INSTRUMENT
+     - all
+     - instrument field out of range, or its instrument row is not valid
+   * - 0x07
+     - KILL_GLOBAL
+     - all
+     - the global kill bit was set in cycle t0 + 1
+   * - 0x08
+     - KILL_SESSION
+     - all
+     - the session kill bit was set in cycle t0 + 1
+   * - 0x09
+     - KILL_ACCOUNT
+     - all
+     - the account kill bit was set in cycle t0 + 1
+   * - 0x0A
+     - BAD_QUANTITY
+     - new, replace
+     - quantity is 0
+   * - 0x0B
+     - MAX_QUANTITY
+     - new, replace
+     - quantity above the account's maximum quantity
+   * - 0x0C
+     - MAX_NOTIONAL
+     - new, replace
+     - order notional N above the account's maximum notional
+   * - 0x0D
+     - TICK
+     - new, replace
+     - \|price\| is not a multiple of the instrument's tick size
+   * - 0x0E
+     - LOT
+     - new, replace
+     - quantity is not a multiple of the instrument's lot size
+   * - 0x0F
+     - RESTRICTED
+     - new, replace
+     - the instrument is restricted for the account's class
+   * - 0x10
+     - REF_MISSING
+     - new, replace
+     - no valid reference price for the instrument
+   * - 0x11
+     - REF_STALE
+     - new, replace
+     - order tod minus reference stamp (modulo 2^64) above the maximum age
+   * - 0x12
+     - COLLAR
+     - new, replace
+     - outside the collar around the reference price
+   * - 0x20
+     - DUPLICATE
+     - new
+     - an open order with the same session and client order id exists
+   * - 0x21
+     - UNKNOWN_ORDER
+     - cancel, replace
+     - no open order with that session and client order id, account and instrument
+   * - 0x22
+     - CANCEL_PENDING
+     - cancel, replace
+     - the open order already has a cancel pending
+   * - 0x23
+     - REPLACE_PENDING
+     - replace
+     - the open order already has an unanswered replace
+   * - 0x24
+     - ORDER_SET_FULL
+     - new
+     - no free way in the open-order set
+   * - 0x25
+     - POSITION_SET_FULL
+     - new
+     - no position entry for (account, instrument) and no free way in its set
+   * - 0x26
+     - SHORT_SELL_RESTRICTED
+     - new, replace (sell)
+     - short-sell restricted for the account's class and open sell + dQ - net > 0
+   * - 0x27
+     - LONG_LIMIT
+     - new, replace (buy)
+     - net + open buy + dQ > long limit
+   * - 0x28
+     - SHORT_LIMIT
+     - new, replace (sell)
+     - open sell + dQ - net > short limit
+   * - 0x29
+     - CREDIT_OVERFLOW
+     - new, replace
+     - open notional + executed notional + dR is 2^96 or more
+   * - 0x2A
+     - CREDIT_LIMIT
+     - new, replace
+     - open notional + executed notional + dR > credit limit
+   * - 0x2B
+     - SESSION_RATE
+     - new, replace
+     - fewer than one token in the session bucket after refill
+   * - 0x2C
+     - ACCOUNT_RATE
+     - new, replace
+     - fewer than one token in the account bucket after refill
+
+Codes 0x01 to 0x12 are static checks made on the configuration read for the order. Codes from 0x20
+are decided in the exposure loop on state that includes every earlier event. A replace is checked on
+its new terms for the static checks and on its delta for the loop checks, and the position and credit
+checks (0x26 to 0x2A) apply to a replace only when its delta dQ or dR is positive.
+
+Static check arithmetic
+-----------------------
+
+- Unit notional U = \|price\| x multiplier and order notional N = quantity x U, exact unsigned integers
+  (N fits 96 bits).
+- Tick: q = (\|price\| x tick_recip) >> 40 and the price is aligned when q x tick_size = \|price\|.
+  Software sets tick_recip = ceil(2^40 / tick_size). A wrong reciprocal can only cause a reject.
+- Lot: q = (quantity x lot_recip) >> 32 and the quantity is aligned when q x lot_size = quantity, with
+  lot_recip = ceil(2^32 / lot_size). A tick or lot size of 0 never aligns.
+- Collar, with ref the reference price: a buy fails when price > ref + bound_buy, a sell when
+  price < ref - bound_sell. With collar_bps = 0 the bounds are the signed collar_buy and collar_sell
+  fields in increments. With collar_bps = 1 the bound is floor(\|ref\| x b x 6,871,948 / 2^36), where b
+  is the low 16 bits of the collar field read as basis points.
+- Every order uses the configuration (instrument row, account row, reference price, session
+  configuration and global configuration) in force at its configuration read, which is the first
+  phase-0 cycle after t0.
+
+Open orders and reports
+-----------------------
+
+The open-order table is a 4-way set-associative table. The key is (session, client order id). An
+entry holds the account, instrument, side, the live terms (price, open quantity ``leaves``, U and
+N = leaves x U), the requested terms of an unanswered replace (open quantity and N), and the flags
+acknowledged, replace pending, cancel pending and cancel requested.
+
+An entry reserves open quantity Q and open notional R against its position and account:
+
+- Q = max(live leaves, requested leaves) while a replace is pending, otherwise live leaves.
+- R = max(live N, requested N) while a replace is pending, otherwise live N.
+
+Every event that changes an entry moves the position's open buy or open sell by the change in Q, and
+the account's open notional by the change in R (dQ and dR). A pending replace therefore never frees
+exposure before the exchange answers, and a second replace is refused until it does.
+
+.. list-table:: Effect of an accepted order
+   :header-rows: 1
+
+   * - Order
+     - Effect
+   * - new
+     - inserts the entry with live terms from the order
+   * - cancel
+     - sets cancel pending; exposure is released by the cancel ack
+   * - replace
+     - sets replace pending and the requested terms (new quantity and its N)
+
+A report applies only when an entry with its session and client order id exists and has the same
+account and instrument. Otherwise it changes no state and is counted as unknown.
+
+.. list-table:: Effect of a report on its entry
+   :header-rows: 1
+
+   * - Report
+     - Request
+     - Effect
+   * - exchange ack
+     - new
+     - sets acknowledged
+   * - exchange ack
+     - replace
+     - live terms become the price and quantity carried, replace pending clears; a live quantity of 0
+       closes the entry
+   * - exchange ack
+     - cancel
+     - no change
+   * - partial fill, full fill
+     - any
+     - see below
+   * - cancel ack, unsolicited cancel
+     - any
+     - releases Q and R and closes the entry
+   * - exchange reject
+     - new
+     - releases Q and R and closes the entry
+   * - exchange reject
+     - replace
+     - live terms become the carried ones, replace pending clears; a live quantity of 0 closes
+   * - exchange reject
+     - cancel
+     - cancel pending clears; if cancel requested was set it clears too, and the walker starts
+       another lap while any kill is set
+
+A fill of f at price p moves net by +f for a buy and -f for a sell, adds f x \|p\| x multiplier to the
+account's executed notional (saturating at 2^96 - 1) and reduces live leaves by min(f, leaves), with
+live N reduced by f x U (to 0 when f is at least leaves). A fill above the live leaves is counted as an
+overfill. Requested terms are not reduced by fills, so a pending replace stays conservatively
+reserved. An entry closes when its live leaves reach 0 and no replace is pending. While a replace is
+pending, it stays until the answer. Closing releases whatever Q and R remain. A position entry is freed
+when its net, open buy and open sell are all zero.
+
+Positions, credit and rate limits
+---------------------------------
+
+The position table is a 4-way set-associative table keyed by (account, instrument) holding the signed
+net position and the open buy and open sell quantities (48 bits each). A new order that finds no
+entry takes a free way, or is rejected with POSITION_SET_FULL.
+
+Account state holds open notional and executed notional (96 bits each) and the account token bucket.
+Credit used is open notional plus executed notional.
+
+Each session and each account has a token bucket. The level is a fixed-point number of tokens with 32
+fraction bits, the rate is in tokens per ns with 32 fraction bits, and the burst is in whole tokens.
+At every order that has no framing error or bad field:
+
+- elapsed = tod at t0 minus the bucket time, modulo 2^64. An elapsed value of 2^63 or more is a step
+  backwards and refills nothing.
+- level' = min(level + elapsed x rate, burst x 2^32), computed exactly.
+- A new order or replace passes when level' is at least 2^32, and takes 2^32 if it is accepted.
+- The bucket is written back with level' (less the token taken) and bucket time = tod at t0, whether
+  the order is accepted or not. A cancel refills and writes its buckets but never takes a token.
+
+The session bucket is used only when the session field is below 32, and the account bucket only when
+the account field is in range. The rate and burst are those in force for the order.
+
+Kill
+----
+
+There are kill bits at three levels: one global bit, one per session and one per account. An order is
+rejected with the kill reason of the first level (global, session, account) whose bit covering the order
+was set in cycle t0 + 1. This applies to every order type.
+
+- A kill bit written over AXI4-Lite is set from the second cycle after the cycle in which the write
+  was accepted (the later of the aw and w handshakes, tw). An order is killed by it exactly when
+  t0 >= tw + 1.
+- ``kill_pin`` sets the global bit through a two-flop synchronizer. If the pin is first sampled high at
+  the clock edge ending cycle tp and held high for at least two cycles, an order is killed by it
+  exactly when t0 >= tp + 2. The bit stays set until it is cleared over AXI4-Lite while the pin is low.
+
+Every order arriving four or more cycles after a kill is therefore rejected.
+
+A new kill (a bit going from 0 to 1) starts the cancel-all walker. It visits every open-order set in
+turn in windows with an idle report slot. A visit marks at most one valid entry of a killed scope whose
+cancel requested flag is 0, sets its cancel requested and cancel pending flags, sends a gate cancel
+on egress and an audit record, and the walker stays on that set until a visit marks nothing. A walk
+ends after one full lap that began once every order that arrived before the newest kill has applied.
+A kill during a walk extends the walk, so no open order of a killed scope is missed. STATUS.walking is
+1 while a walk runs. The walker changes no exposure; the exchange's cancel ack releases it.
+
+Configuration registers
+-----------------------
+
+All registers are 32 bits. Reads of unmapped addresses return 0 with OKAY and writes to them are
+ignored with OKAY.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x45524450
+   * - 0x004
+     - CONTROL
+     - RW
+     - bit 0 enable (0 after reset; while 0 every order is rejected with GATE_DISABLED)
+   * - 0x008
+     - STATUS
+     - RO
+     - bit 0 init done, bit 1 draining, bit 2 walking, bit 3 open staging bank
+   * - 0x00C
+     - EPOCH
+     - RO
+     - number of commits since reset
+   * - 0x010
+     - COMMIT
+     - WO
+     - write 1: commit the open staging bank and the shadow registers
+   * - 0x014
+     - KILL_GLOBAL
+     - RW
+     - bit 0 global kill
+   * - 0x018
+     - KILL_SESSION
+     - RW
+     - one kill bit per session
+   * - 0x01C
+     - KILL_ACCOUNT_INDEX
+     - RW
+     - account selected for KILL_ACCOUNT
+   * - 0x020
+     - KILL_ACCOUNT
+     - RW
+     - bit 0 kill bit of the selected account
+   * - 0x024, 0x028
+     - REF_MAX_AGE_LO, _HI
+     - RW (shadow)
+     - maximum reference age in ns, 64 bits
+   * - 0x040
+     - TABLE_SELECT
+     - RW
+     - table id
+   * - 0x044
+     - TABLE_ROW
+     - RW
+     - row (direct tables) or set; bits 25:24 are the way of a set-associative table
+   * - 0x048
+     - TABLE_COMMAND
+     - WO
+     - 1 read, 2 write, 3 stage; the write response is given when the command is done
+   * - 0x04C
+     - TABLE_STATUS
+     - RO
+     - bit 0 busy, bit 1 error (last command refused)
+   * - 0x080 to 0x0CC
+     - TABLE_DATA
+     - RW
+     - 20 words of row image, row bit 0 in word 0 bit 0
+   * - 0x100 + 16 s
+     - SESSION_CONFIG
+     - RW (shadow)
+     - word 0 bit 0 enabled, word 1 rate, word 2 burst (low 16 bits), for session s
+   * - 0x400 + 4 c
+     - REASON_COUNT
+     - RO
+     - verdicts with reason code c (c = 0 counts accepts), for c below 64
+   * - 0x500 + 4 t
+     - REPORT_COUNT
+     - RO
+     - applied reports of type t
+   * - 0x520
+     - UNKNOWN_REPORTS
+     - RO
+     - reports that matched no entry
+   * - 0x524
+     - OVERFILLS
+     - RO
+     - fills above the live open quantity
+   * - 0x528
+     - AUDIT_DROPS
+     - RO
+     - audit records dropped
+   * - 0x52C
+     - WALKER_CANCELS
+     - RO
+     - gate cancels issued
+   * - 0x530
+     - MALFORMED_REPORTS
+     - RO
+     - reports with a framing error or bad field
+
+Counters are 32 bits, wrap, and are cleared only by reset.
+
+.. list-table:: Table ids
+   :header-rows: 1
+
+   * - Id
+     - Table
+     - Kind
+   * - 0
+     - instrument
+     - configuration
+   * - 1
+     - account configuration
+     - configuration
+   * - 2
+     - reference price
+     - configuration
+   * - 3
+     - open orders
+     - state
+   * - 4
+     - positions
+     - state
+   * - 5
+     - account state
+     - state
+
+Shadow commit and staging
+-------------------------
+
+Configuration changes while trading are staged and committed together at an epoch boundary.
+
+- STAGE writes the whole TABLE_DATA image as one row into the open staging bank. A bank holds 64
+  rows, and a 65th distinct row is refused with SLVERR. Staging the same row again overwrites it.
+- Session configuration and REF_MAX_AGE are written to shadow copies.
+- COMMIT makes the open bank and the shadow copies active at the next window boundary, which is the
+  first phase-0 cycle after the write is accepted, and EPOCH increments there. An order sees the new
+  configuration exactly when its configuration read (the first phase-0 cycle after t0) is at or after
+  that boundary, so each order sees wholly old or wholly new limits.
+- The active bank's rows take effect at once for every read, and a drainer copies them into the
+  tables in the background, one row per window. STATUS.draining is 1 until it is empty. A COMMIT
+  while the active bank still drains is refused with SLVERR and changes nothing.
+- READ of a configuration table returns the open bank's row if it is staged there, else the active
+  bank's row if present, else the table row.
+- WRITE of a configuration table writes the row directly. It is allowed only while CONTROL.enable is
+  0 and nothing drains, and is refused with SLVERR otherwise.
+- READ and WRITE of a state table are events of the sequence (see Event order). WRITE is allowed only
+  while CONTROL.enable is 0. READ returns the current value including every earlier event.
+- Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
+  TABLE_STATUS.error. Selecting a row or way out of range is refused too.
+
+Table rows
+----------
+
+Row images are read and written through TABLE_DATA with bit 0 of the row in bit 0 of word 0.
+
+.. list-table:: Instrument row (244 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 24:1
+     - contract multiplier
+   * - 56:25
+     - tick size
+   * - 97:57
+     - tick reciprocal
+   * - 129:98
+     - lot size
+   * - 162:130
+     - lot reciprocal
+   * - 170:163
+     - restricted, one bit per account class
+   * - 178:171
+     - short-sell restricted, one bit per account class
+   * - 179
+     - collar in basis points
+   * - 211:180
+     - collar buy
+   * - 243:212
+     - collar sell
+
+.. list-table:: Account row (340 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 3:1
+     - account class
+   * - 35:4
+     - maximum quantity
+   * - 99:36
+     - maximum notional
+   * - 195:100
+     - credit limit
+   * - 243:196
+     - long limit
+   * - 291:244
+     - short limit
+   * - 323:292
+     - account bucket rate
+   * - 339:324
+     - account bucket burst
+
+.. list-table:: Reference price row (105 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 40:1
+     - price
+   * - 104:41
+     - stamp (tod of the update)
+
+.. list-table:: Open-order entry (467 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 5:1
+     - session
+   * - 69:6
+     - client order id
+   * - 85:70
+     - account
+   * - 101:86
+     - instrument
+   * - 102
+     - side (1 sell)
+   * - 103
+     - acknowledged
+   * - 104
+     - replace pending
+   * - 105
+     - cancel pending
+   * - 106
+     - cancel requested
+   * - 146:107
+     - live price
+   * - 178:147
+     - live leaves
+   * - 242:179
+     - live U
+   * - 338:243
+     - live N
+   * - 370:339
+     - requested leaves
+   * - 466:371
+     - requested N
+
+.. list-table:: Position entry (177 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - valid
+   * - 16:1
+     - account
+   * - 32:17
+     - instrument
+   * - 80:33
+     - net (signed)
+   * - 128:81
+     - open buy
+   * - 176:129
+     - open sell
+
+.. list-table:: Account state row (304 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 95:0
+     - open notional
+   * - 191:96
+     - executed notional
+   * - 239:192
+     - bucket level
+   * - 303:240
+     - bucket time
+
+Set index
+---------
+
+The set index of both set-associative tables is an XOR fold of the key: bit i of the key is XORed into
+bit (i mod b) of the index, where b is log2 of the set count.
+
+- Open orders: the key is {session (5 bits), client order id (64 bits)}, client order id in the low bits.
+- Positions: the key is {account field (16 bits), instrument field (16 bits)}, instrument in the low
+  bits.
+
+Within a set, a new entry takes the lowest free way.
+
+Audit
+-----
+
+Every order verdict, every report and every gate cancel produces one audit record of two beats
+(beat 0 is bits 255:0). Records are in the order the events are applied. A record is written into a
+16-beat FIFO when it has room for both beats. Otherwise the record is dropped, AUDIT_DROPS counts it,
+and the next record written has the gap flag set. The gate never waits for the audit sink.
+
+.. list-table:: Audit record (512 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 1:0
+     - kind: 0 verdict, 1 report, 2 gate cancel
+   * - 2
+     - gap
+   * - 10:3
+     - reason: the verdict's reason; for a report 0 when applied, UNKNOWN_ORDER when unmatched,
+       FRAMING or BAD_FIELD when malformed; 0 for a gate cancel
+   * - 14:11
+     - event type: order type or report type (1 for a gate cancel)
+   * - 18:15
+     - request answered (reports), else 0
+   * - 23:19
+     - session (low 5 bits of the field)
+   * - 39:24
+     - account field
+   * - 55:40
+     - instrument field
+   * - 119:56
+     - client order id
+   * - 151:120
+     - sequence number of the order, report or gate cancel
+   * - 159:152
+     - low 8 bits of the epoch in force
+   * - 223:160
+     - timestamp: tod at arrival (gate cancel: tod when the entry was marked)
+   * - 271:224
+     - worst-case position before, signed
+   * - 319:272
+     - worst-case position after, signed
+   * - 415:320
+     - credit used before
+   * - 511:416
+     - credit used after
+
+The worst-case position is net + open buy for the buy side and open sell - net for the sell side, on
+the side of the order or of the matched entry. Credit used is open notional plus executed notional of
+the account. For a rejected order after equals before. For an order rejected with a code from 0x01 to
+0x06, an unmatched or malformed report, and a gate cancel, all four figures are 0.
+
+Where requests meet
+-------------------
+
+- Two events on the same open order, position or account in adjacent sub-slots or windows: the later
+  sees the earlier's decided effect (Event order). Examples are a fill and a replace of one order in
+  the same window in either order, and back-to-back orders on one position.
+- A report and an order in the same cycle: the report applies first.
+- A reference price update and an order: see Reference price beat.
+- A COMMIT and orders: see Shadow commit and staging. A configuration READ meeting a drain sees the
+  active bank's row until it has been written, so it never sees an older value.
+- A state table register access and traffic: the access is one event in the sequence; its order
+  relative to events of the same and the previous window is free.
+- A kill and the walker: see Kill. A kill bit cleared during a walk stops further marks for that
+  scope; entries already marked keep their flags.
+- A configuration WRITE during traffic is refused, so it never meets an order.

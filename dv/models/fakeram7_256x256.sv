@@ -1,0 +1,34 @@
+module fakeram7_256x256 (
+    output logic [255:0] rd_out,
+    input  logic [  7:0] addr_in,
+    input  logic         we_in,
+    input  logic [255:0] wd_in,
+    input  logic         clk,
+    input  logic         ce_in
+);
+
+  localparam int WORDS = 256;
+  localparam int BITS = 256;
+  localparam int CHUNK = 32;
+
+  logic [BITS-1:0] memory[WORDS];
+
+  // random power-up contents
+  initial begin
+    for (int word = 0; word < WORDS; word++) begin
+      for (int chunk = 0; chunk < BITS; chunk += CHUNK) begin
+        memory[word] = BITS'({memory[word], $urandom()});
+      end
+    end
+    for (int chunk = 0; chunk < BITS; chunk += CHUNK) begin
+      rd_out = BITS'({rd_out, $urandom()});
+    end
+  end
+
+  // A write and an idle cycle both leave rd_out unchanged.
+  always @(posedge clk) begin
+    if (ce_in && we_in) memory[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= memory[addr_in];
+  end
+
+endmodule
