@@ -1,0 +1,22 @@
+bind erd_check_eval erd_check_eval_chk u_erd_check_eval_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .ingress_all_phase_q     (ingress_all_phase_q),
+    .ingress_all_cycle_q     (ingress_all_cycle_q),
+    .ingress_all_order_w4    (ingress_all_order_w4),
+    .ingress_all_report_w4   (ingress_all_report_w4),
+    .eval_all_apply_valid_a0 (eval_all_apply_valid_a0),
+    .eval_all_apply_report_a0(eval_all_apply_report_a0),
+    .eval_all_apply_event_a0 (eval_all_apply_event_a0),
+    .eval_all_apply_valid_a1 (eval_all_apply_valid_a1),
+    .eval_all_apply_report_a1(eval_all_apply_report_a1),
+    .eval_all_apply_event_a1 (eval_all_apply_event_a1),
+    .eval_all_apply_accept_a1(eval_all_apply_accept_a1),
+    .eval_all_apply_reason_a1(eval_all_apply_reason_a1),
+    .verdict_valid           (verdict_valid),
+    .verdict_accept          (verdict_accept),
+    .verdict_reason          (verdict_reason),
+    .verdict_session         (verdict_session),
+    .verdict_client_order_id (verdict_client_order_id),
+    .verdict_sequence        (verdict_sequence)
+);

@@ -1,0 +1,159 @@
+// Egress skid buffer for client orders, with gate cancels merged at record boundaries.
+module erd_egress_skid
+  import erd_pkg::*;
+#(
+    localparam int COUNT_WIDTH = $clog2(SKID_DEPTH) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CLIENT BEATS
+    input  logic                      client_push_valid,
+    input  logic [    BEAT_WIDTH-1:0] client_push_data,
+    input  logic                      client_push_last,
+    input  logic [SEQUENCE_WIDTH-1:0] client_push_sequence,
+    output logic                      client_pop,
+    output logic [   COUNT_WIDTH-1:0] client_free_count,
+
+    // GATE CANCELS
+    input  logic         kill_ingress_cancel_valid,
+    input  order_beat0_t kill_ingress_cancel_record,
+    output logic         ingress_kill_cancel_ready,
+
+    // EGRESS
+    output logic                         m_egress_tvalid,
+    input  logic                         m_egress_tready,
+    output logic [       BEAT_WIDTH-1:0] m_egress_tdata,
+    output logic                         m_egress_tlast,
+    output logic [EGRESS_USER_WIDTH-1:0] m_egress_tuser
+);
+
+  // Entry layout, low bits first: beat, last flag, sequence number.
+  localparam int LAST_BIT = BEAT_WIDTH;
+  localparam int SEQUENCE_LSB = BEAT_WIDTH + 1;
+  localparam int ENTRY_WIDTH = SEQUENCE_LSB + SEQUENCE_WIDTH;
+
+  // SKID
+  logic [ENTRY_WIDTH-1:0] skid_push_entry;
+  logic skid_head_valid;
+  logic [ENTRY_WIDTH-1:0] skid_head_entry;
+
+  // Room is checked before a first beat is taken, so a push always finds a free entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic skid_push_ready;
+  logic [COUNT_WIDTH-1:0] skid_fill_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CANCEL HOLD
+  logic cancel_valid_q;
+  logic cancel_take;
+  order_beat0_t cancel_record_q;
+  logic cancel_second_q;
+  logic [SEQUENCE_WIDTH-1:0] cancel_sequence_q;
+
+  // MERGE
+  logic merge_owned_q;  // a record is on the port and not finished
+  logic merge_cancel_q;  // ... and it is a gate cancel
+  logic merge_last_cancel_q;  // the last finished record was a gate cancel
+  logic merge_pick_cancel;
+  logic merge_fire;
+  logic merge_record_end;
+  egress_user_t merge_user;
+
+  // SKID
+  assign skid_push_entry = {client_push_sequence, client_push_last, client_push_data};
+
+  erd_fifo #(
+      .DEPTH(SKID_DEPTH),
+      .WIDTH(ENTRY_WIDTH)
+  ) u_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(client_push_valid),
+      .push_ready(skid_push_ready),
+      .push_data (skid_push_entry),
+      .pop_valid (skid_head_valid),
+      .pop_ready (client_pop),
+      .pop_data  (skid_head_entry),
+      .fill_count(skid_fill_count),
+      .free_count(client_free_count)
+  );
+
+  // CANCEL HOLD
+  assign ingress_kill_cancel_ready = !cancel_valid_q;
+  assign cancel_take = kill_ingress_cancel_valid && ingress_kill_cancel_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+    end else if (cancel_take || (merge_record_end && merge_pick_cancel)) begin
+      cancel_valid_q <= cancel_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_take) cancel_record_q <= kill_ingress_cancel_record;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_second_q <= 1'b0;
+    end else if (merge_fire && merge_pick_cancel) begin
+      cancel_second_q <= !cancel_second_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_sequence_q <= '0;
+    end else if (merge_record_end && merge_pick_cancel) begin
+      cancel_sequence_q <= cancel_sequence_q + 1'b1;
+    end
+  end
+
+  // MERGE
+  // A waiting cancel and a waiting client record alternate at record boundaries. The choice is
+  // held from the first cycle a record shows on the port until its last beat leaves.
+  assign merge_pick_cancel = merge_owned_q ? merge_cancel_q
+      : cancel_valid_q && (!skid_head_valid || !merge_last_cancel_q);
+
+  assign m_egress_tvalid = merge_pick_cancel ? cancel_valid_q : skid_head_valid;
+  assign merge_fire = m_egress_tvalid && m_egress_tready;
+  assign merge_record_end = merge_fire && m_egress_tlast;
+  assign client_pop = merge_fire && !merge_pick_cancel;
+
+  always_comb begin
+    if (merge_pick_cancel) begin
+      m_egress_tdata = cancel_second_q ? '0 : BEAT_WIDTH'(cancel_record_q);
+      m_egress_tlast = cancel_second_q;
+      merge_user.sequence_number = cancel_sequence_q;
+      merge_user.gate_originated = 1'b1;
+    end else begin
+      m_egress_tdata = skid_head_entry[BEAT_WIDTH-1:0];
+      m_egress_tlast = skid_head_entry[LAST_BIT];
+      merge_user.sequence_number = skid_head_entry[SEQUENCE_LSB+:SEQUENCE_WIDTH];
+      merge_user.gate_originated = 1'b0;
+    end
+  end
+
+  assign m_egress_tuser = merge_user;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_owned_q  <= 1'b0;
+      merge_cancel_q <= 1'b0;
+    end else if (m_egress_tvalid) begin
+      merge_owned_q  <= !merge_record_end;
+      merge_cancel_q <= merge_pick_cancel;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_last_cancel_q <= 1'b0;
+    end else if (merge_record_end) begin
+      merge_last_cancel_q <= merge_pick_cancel;
+    end
+  end
+
+endmodule

@@ -1,0 +1,462 @@
+// Input streams, window pacing, stamping and the lane records of the gate.
+module erd_ingress
+  import erd_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [TOD_WIDTH-1:0] tod_ns,
+
+    // ORDER STREAM
+    input  logic                  s_order_tvalid,
+    output logic                  s_order_tready,
+    input  logic [BEAT_WIDTH-1:0] s_order_tdata,
+    input  logic                  s_order_tlast,
+
+    // REPORT STREAM
+    input  logic                  s_report_tvalid,
+    output logic                  s_report_tready,
+    input  logic [BEAT_WIDTH-1:0] s_report_tdata,
+    input  logic                  s_report_tlast,
+
+    // REFERENCE PRICE STREAM
+    input  logic                      s_ref_tvalid,
+    output logic                      s_ref_tready,
+    input  logic [REF_BEAT_WIDTH-1:0] s_ref_tdata,
+
+    // EGRESS
+    output logic                         m_egress_tvalid,
+    input  logic                         m_egress_tready,
+    output logic [       BEAT_WIDTH-1:0] m_egress_tdata,
+    output logic                         m_egress_tlast,
+    output logic [EGRESS_USER_WIDTH-1:0] m_egress_tuser,
+
+    // CONTROL
+    input logic regs_ingress_open_q,
+    input logic regs_all_enable_q,
+
+    // KILL SAMPLING
+    output logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
+    output logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
+    input  kill_e                           kill_ingress_killed,
+
+    // REPORT-LANE FILL-INS
+    input  logic                         kill_ingress_visit_valid,
+    input  logic    [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
+    output logic                         ingress_kill_visit_taken,
+    input  logic                         regs_ingress_access_valid,
+    input  access_t                      regs_ingress_access,
+    output logic                         ingress_regs_access_taken,
+
+    // GATE CANCELS
+    input  logic         kill_ingress_cancel_valid,
+    input  order_beat0_t kill_ingress_cancel_record,
+    output logic         ingress_kill_cancel_ready,
+
+    // REFERENCE PRICE FEED
+    output logic                        ingress_price_valid_q,
+    output ref_beat_t                   ingress_price_beat_q,
+    output logic      [  TOD_WIDTH-1:0] ingress_price_tod_q,
+    output logic      [PHASE_WIDTH-1:0] ingress_price_phase_q,
+
+    // SCHEDULE AND LANES
+    output logic  [      PHASE_WIDTH-1:0] ingress_all_phase_q,
+    output logic  [CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q,
+    output lane_t                         ingress_all_order_w1,
+    output lane_t                         ingress_all_order_w2,
+    output lane_t                         ingress_all_order_w3,
+    output lane_t                         ingress_all_order_w4,
+    output lane_t                         ingress_all_order_w5,
+    output lane_t                         ingress_all_report_w1,
+    output lane_t                         ingress_all_report_w2,
+    output lane_t                         ingress_all_report_w3,
+    output lane_t                         ingress_all_report_w4,
+    output lane_t                         ingress_all_report_w5
+);
+
+  localparam logic [PHASE_WIDTH-1:0] FIRST_PHASE = '0;
+  localparam logic [PHASE_WIDTH-1:0] LAST_PHASE = PHASE_WIDTH'(PHASES - 1);
+  localparam int SKID_COUNT_WIDTH = $clog2(SKID_DEPTH) + 1;
+  localparam logic [SKID_COUNT_WIDTH-1:0] ORDER_BEATS = SKID_COUNT_WIDTH'(2);
+
+  if (CYCLE_STAMP_WIDTH < PHASE_WIDTH) begin : g_stamp_check
+    $error("the cycle stamp must hold the phase");
+  end
+
+  // SCHEDULE
+  logic         [CYCLE_STAMP_WIDTH-1:0] cycle_count_q;
+  logic                                 window_end;
+
+  // ORDER STREAM
+  /* verilator lint_off UNUSEDSIGNAL */  // client data is forwarded on egress, never parsed
+  order_beat0_t                         order_beat0;
+  order_beat1_t                         order_beat1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 order_ready_q;
+  logic                                 order_slot_q;  // cycle after a first beat
+  logic                                 order_expect_q;  // that first beat asked for a second one
+  logic                                 order_fire;
+  logic                                 order_first_fire;
+  logic                                 order_second_fire;
+  logic signed  [      PRICE_WIDTH-1:0] order_second_price;
+  logic         [   QUANTITY_WIDTH-1:0] order_second_quantity;
+  logic                                 order_second_framing;
+  logic                                 order_started;
+  logic                                 order_started_d;
+  logic                                 order_room_d;
+  logic                                 order_ready_d;
+  logic         [   SEQUENCE_WIDTH-1:0] order_sequence_q;
+  logic                                 order_session_en;
+  lane_t                                order_first_record;
+  logic                                 order_merge_w0;
+  logic                                 order_merge_w1;
+  lane_t                                order_w0_q;
+  lane_t                                order_w0_d;
+  logic                                 order_w0_en;
+  logic                                 order_w1_en;
+  lane_t                                order_w1_d;
+
+  // REPORT STREAM
+  /* verilator lint_off UNUSEDSIGNAL */  // exchange data and reserved bits are not parsed
+  report_beat_t                         report_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 report_ready_q;
+  logic                                 report_fire;
+  logic                                 report_started_d;
+  logic         [   SEQUENCE_WIDTH-1:0] report_sequence_q;
+  lane_t                                report_record;
+  lane_t                                report_w0_q;
+  lane_t                                report_w0_d;
+  logic                                 report_w0_en;
+  logic                                 report_lane_idle;
+  lane_t                                report_fill_record;
+  lane_t                                report_w1_d;
+
+  // REFERENCE PRICE STREAM
+  logic                                 ref_ready_q;
+  logic                                 ref_started_q;
+  logic                                 ref_started_d;
+  logic                                 ref_fire;
+
+  // SKID
+  logic                                 skid_push_valid;
+  logic         [       BEAT_WIDTH-1:0] skid_push_data;
+  logic                                 skid_push_last;
+  logic                                 skid_pop;
+  logic         [ SKID_COUNT_WIDTH-1:0] skid_free_count;
+  logic         [ SKID_COUNT_WIDTH-1:0] skid_free_d;
+
+  // SCHEDULE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count_q <= '0;
+    end else begin
+      cycle_count_q <= cycle_count_q + 1'b1;
+    end
+  end
+
+  assign ingress_all_cycle_q = cycle_count_q;
+  assign ingress_all_phase_q = cycle_count_q[PHASE_WIDTH-1:0];
+  assign window_end = ingress_all_phase_q == LAST_PHASE;
+
+  // ORDER HANDSHAKE
+  assign order_beat0 = order_beat0_t'(s_order_tdata);
+  assign order_beat1 = order_beat1_t'(s_order_tdata);
+
+  assign s_order_tready = order_ready_q && regs_ingress_open_q;
+  assign order_fire = s_order_tvalid && s_order_tready;
+  assign order_first_fire = order_fire && !order_slot_q;
+  assign order_second_fire = order_fire && order_expect_q;
+
+  // ORDER PACING
+  // The cycle after a first beat always pushes one beat into the skid (the second beat or a zero
+  // filler), so no first beat is taken there even when it opens a new window.
+  assign order_started = order_w0_q.kind == EVENT_ORDER;
+  assign order_started_d = !window_end && (order_started || order_first_fire);
+  assign skid_free_d = skid_free_count - SKID_COUNT_WIDTH'(skid_push_valid)
+      + SKID_COUNT_WIDTH'(skid_pop);
+  assign order_room_d = skid_free_d >= ORDER_BEATS;
+  assign order_ready_d = (order_first_fire && !s_order_tlast)
+      || (!order_first_fire && !order_started_d && order_room_d);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_ready_q  <= 1'b0;
+      order_slot_q   <= 1'b0;
+      order_expect_q <= 1'b0;
+    end else begin
+      order_ready_q  <= order_ready_d;
+      order_slot_q   <= order_first_fire;
+      order_expect_q <= order_first_fire && !s_order_tlast;
+    end
+  end
+
+  // The count moves on at the end of the second-beat cycle, so both beats carry one number.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_sequence_q <= '0;
+    end else if (order_slot_q) begin
+      order_sequence_q <= order_sequence_q + 1'b1;
+    end
+  end
+
+  // KILL SAMPLING
+  assign order_session_en = order_first_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_kill_session_q <= '0;
+      ingress_kill_account_q <= '0;
+    end else if (order_session_en) begin
+      ingress_kill_session_q <= order_beat0.session;
+      ingress_kill_account_q <= order_beat0.account;
+    end
+  end
+
+  // ORDER RECORD
+  always_comb begin
+    order_first_record = LANE_IDLE;
+    order_first_record.kind = EVENT_ORDER;
+    order_first_record.event_type = order_beat0.order_type;
+    order_first_record.side = order_beat0.side;
+    order_first_record.session = order_beat0.session;
+    order_first_record.account = order_beat0.account;
+    order_first_record.instrument = order_beat0.instrument;
+    order_first_record.client_order_id = order_beat0.client_order_id;
+    order_first_record.bad_field = order_beat0.order_type > ORDER_REPLACE
+        || order_beat0.side > SIDE_SELL;
+    order_first_record.framing_error = order_beat0.kind != KIND_ORDER || s_order_tlast;
+    order_first_record.arrival_phase = ingress_all_phase_q;
+    order_first_record.arrival_cycle = ingress_all_cycle_q;
+    order_first_record.tod = tod_ns;
+    order_first_record.sequence_number = order_sequence_q;
+  end
+
+  // SECOND BEAT
+  // A missing second beat leaves price and quantity at zero. The kill and enable samples are taken
+  // in the same cycle.
+  assign order_second_price = order_second_fire ? order_beat1.price : '0;
+  assign order_second_quantity = order_second_fire ? order_beat1.quantity : '0;
+  assign order_second_framing = !order_second_fire || !s_order_tlast;
+
+  function automatic lane_t add_second_beat(lane_t record, logic signed [PRICE_WIDTH-1:0] price,
+                                            logic [QUANTITY_WIDTH-1:0] quantity,
+                                            logic framing_error, kill_e killed, logic enable);
+    lane_t merged;
+    merged = record;
+    merged.price = price;
+    merged.quantity = quantity;
+    merged.framing_error = record.framing_error || framing_error;
+    merged.killed = killed;
+    merged.disabled = !enable;
+    return merged;
+  endfunction
+
+  // A first beat at the last phase goes straight into w1, so its second beat lands there.
+  assign order_merge_w0 = order_slot_q && ingress_all_phase_q != FIRST_PHASE;
+  assign order_merge_w1 = order_slot_q && ingress_all_phase_q == FIRST_PHASE;
+
+  always_comb begin
+    order_w0_d = order_w0_q;
+    if (order_merge_w0) begin
+      order_w0_d = add_second_beat(
+        order_w0_q,
+        order_second_price,
+        order_second_quantity,
+        order_second_framing,
+        kill_ingress_killed,
+        regs_all_enable_q
+      );
+    end
+    if (order_first_fire) order_w0_d = order_first_record;
+  end
+
+  assign order_w0_en = window_end || order_first_fire || order_merge_w0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_w0_q <= LANE_IDLE;
+    end else if (order_w0_en) begin
+      order_w0_q <= window_end ? LANE_IDLE : order_w0_d;
+    end
+  end
+
+  // ORDER LANE
+  assign order_w1_en = window_end || order_merge_w1;
+  assign order_w1_d = window_end ? order_w0_d : add_second_beat(
+      ingress_all_order_w1,
+      order_second_price,
+      order_second_quantity,
+      order_second_framing,
+      kill_ingress_killed,
+      regs_all_enable_q
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_all_order_w1 <= LANE_IDLE;
+    end else if (order_w1_en) begin
+      ingress_all_order_w1 <= order_w1_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_all_order_w2 <= LANE_IDLE;
+      ingress_all_order_w3 <= LANE_IDLE;
+      ingress_all_order_w4 <= LANE_IDLE;
+      ingress_all_order_w5 <= LANE_IDLE;
+    end else if (window_end) begin
+      ingress_all_order_w2 <= ingress_all_order_w1;
+      ingress_all_order_w3 <= ingress_all_order_w2;
+      ingress_all_order_w4 <= ingress_all_order_w3;
+      ingress_all_order_w5 <= ingress_all_order_w4;
+    end
+  end
+
+  // REPORT HANDSHAKE
+  assign report_beat = report_beat_t'(s_report_tdata);
+
+  assign s_report_tready = report_ready_q && regs_ingress_open_q;
+  assign report_fire = s_report_tvalid && s_report_tready;
+  assign report_started_d = !window_end && (report_w0_q.kind == EVENT_REPORT || report_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_ready_q <= 1'b0;
+    end else begin
+      report_ready_q <= !report_started_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_sequence_q <= '0;
+    end else if (report_fire) begin
+      report_sequence_q <= report_sequence_q + 1'b1;
+    end
+  end
+
+  // REPORT RECORD
+  always_comb begin
+    report_record = LANE_IDLE;
+    report_record.kind = EVENT_REPORT;
+    report_record.event_type = report_beat.report_type;
+    report_record.request = report_beat.request;
+    report_record.session = report_beat.session;
+    report_record.account = report_beat.account;
+    report_record.instrument = report_beat.instrument;
+    report_record.client_order_id = report_beat.client_order_id;
+    report_record.price = report_beat.price;
+    report_record.quantity = report_beat.quantity;
+    report_record.bad_field = report_beat.report_type > REPORT_UNSOLICITED
+        || report_beat.request > ORDER_REPLACE;
+    report_record.framing_error = report_beat.kind != KIND_REPORT || !s_report_tlast;
+    report_record.arrival_phase = ingress_all_phase_q;
+    report_record.arrival_cycle = ingress_all_cycle_q;
+    report_record.tod = tod_ns;
+    report_record.sequence_number = report_sequence_q;
+  end
+
+  assign report_w0_d  = report_fire ? report_record : report_w0_q;
+  assign report_w0_en = window_end || report_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_w0_q <= LANE_IDLE;
+    end else if (report_w0_en) begin
+      report_w0_q <= window_end ? LANE_IDLE : report_w0_d;
+    end
+  end
+
+  // REPORT-LANE FILL-INS
+  assign report_lane_idle = report_w0_d.kind == EVENT_NONE;
+  assign ingress_kill_visit_taken = window_end && report_lane_idle && kill_ingress_visit_valid;
+  assign ingress_regs_access_taken = window_end && report_lane_idle && !kill_ingress_visit_valid
+      && regs_ingress_access_valid;
+
+  always_comb begin
+    report_fill_record               = LANE_IDLE;
+    report_fill_record.arrival_phase = LAST_PHASE;
+    report_fill_record.arrival_cycle = ingress_all_cycle_q;
+    report_fill_record.tod           = tod_ns;
+    if (kill_ingress_visit_valid) begin
+      report_fill_record.kind = EVENT_VISIT;
+      report_fill_record.access.table_id = TABLE_OPEN_ORDER;
+      report_fill_record.access.row = $bits(report_fill_record.access.row)'(kill_ingress_visit_set);
+    end else begin
+      report_fill_record.kind   = EVENT_ACCESS;
+      report_fill_record.access = regs_ingress_access;
+    end
+  end
+
+  assign report_w1_d = ingress_kill_visit_taken || ingress_regs_access_taken
+      ? report_fill_record : report_w0_d;
+
+  // REPORT LANE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_all_report_w1 <= LANE_IDLE;
+      ingress_all_report_w2 <= LANE_IDLE;
+      ingress_all_report_w3 <= LANE_IDLE;
+      ingress_all_report_w4 <= LANE_IDLE;
+      ingress_all_report_w5 <= LANE_IDLE;
+    end else if (window_end) begin
+      ingress_all_report_w1 <= report_w1_d;
+      ingress_all_report_w2 <= ingress_all_report_w1;
+      ingress_all_report_w3 <= ingress_all_report_w2;
+      ingress_all_report_w4 <= ingress_all_report_w3;
+      ingress_all_report_w5 <= ingress_all_report_w4;
+    end
+  end
+
+  // REFERENCE PRICE
+  assign s_ref_tready = ref_ready_q && regs_ingress_open_q;
+  assign ref_fire = s_ref_tvalid && s_ref_tready;
+  assign ref_started_d = !window_end && (ref_started_q || ref_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_ready_q           <= 1'b0;
+      ref_started_q         <= 1'b0;
+      ingress_price_valid_q <= 1'b0;
+    end else begin
+      ref_ready_q           <= !ref_started_d;
+      ref_started_q         <= ref_started_d;
+      ingress_price_valid_q <= ref_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ref_fire) begin
+      ingress_price_beat_q  <= ref_beat_t'(s_ref_tdata);
+      ingress_price_tod_q   <= tod_ns;
+      ingress_price_phase_q <= ingress_all_phase_q;
+    end
+  end
+
+  // EGRESS
+  // The cycle after a first beat pushes the second beat, or zeros when it is missing.
+  assign skid_push_valid = order_first_fire || order_slot_q;
+  assign skid_push_data  = order_slot_q && !order_second_fire ? '0 : s_order_tdata;
+  assign skid_push_last  = order_slot_q;
+
+  erd_egress_skid u_egress_skid (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .client_push_valid         (skid_push_valid),
+      .client_push_data          (skid_push_data),
+      .client_push_last          (skid_push_last),
+      .client_push_sequence      (order_sequence_q),
+      .client_pop                (skid_pop),
+      .client_free_count         (skid_free_count),
+      .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
+      .kill_ingress_cancel_record(kill_ingress_cancel_record),
+      .ingress_kill_cancel_ready (ingress_kill_cancel_ready),
+      .m_egress_tvalid           (m_egress_tvalid),
+      .m_egress_tready           (m_egress_tready),
+      .m_egress_tdata            (m_egress_tdata),
+      .m_egress_tlast            (m_egress_tlast),
+      .m_egress_tuser            (m_egress_tuser)
+  );
+
+endmodule
