@@ -1,0 +1,23 @@
+bind erd_audit erd_audit_chk u_erd_audit_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .m_audit_tvalid           (m_audit_tvalid),
+    .m_audit_tready           (m_audit_tready),
+    .m_audit_tdata            (m_audit_tdata),
+    .m_audit_tlast            (m_audit_tlast),
+    .eval_all_apply_valid_a1  (eval_all_apply_valid_a1),
+    .eval_all_apply_report_a1 (eval_all_apply_report_a1),
+    .eval_all_apply_accept_a1 (eval_all_apply_accept_a1),
+    .eval_all_apply_reason_a1 (eval_all_apply_reason_a1),
+    .otable_kill_visit_mark_a1(otable_kill_visit_mark_a1),
+    .expo_audit_valid_a2      (expo_audit_valid_a2),
+    .audit_regs_counter_value (audit_regs_counter_value),
+    .header_valid_a2          (header_valid_a2),
+    .header_zero_a2           (header_zero_a2),
+    .record_push              (record_push),
+    .record_drop              (record_drop),
+    .second_valid_q           (second_valid_q),
+    .fifo_push_valid          (fifo_push_valid),
+    .fifo_push_ready          (fifo_push_ready),
+    .fifo_free_count          (fifo_free_count)
+);

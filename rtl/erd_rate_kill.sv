@@ -1,0 +1,203 @@
+// Kill bits and their sampling, token buckets and the cancel-all walker.
+module erd_rate_kill
+  import erd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic kill_pin,
+    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+
+    // REFILL INPUTS
+    input lane_t ingress_all_order_w2,
+    input lane_t ingress_all_order_w3,
+    input lane_t ingress_all_order_w4,
+    input lane_t ingress_all_order_w5,
+    input session_config_t [SESSIONS-1:0] regs_all_session_q,
+    input account_row_t tables_all_order_account_w2,
+    input logic [TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
+    output logic [TOKEN_WIDTH:0] kill_expo_refill_w4,
+
+    // KILL SAMPLING
+    input  logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
+    input  logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
+    output kill_e                           kill_ingress_killed,
+
+    // KILL BITS
+    input  logic                            regs_kill_write_valid,
+    input  kill_e                           regs_kill_write_level,
+    input  logic  [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
+    input  logic                            regs_kill_write_value,
+    output logic                            kill_all_global_q,
+    output logic  [           SESSIONS-1:0] kill_all_session_q,
+    output logic  [           ACCOUNTS-1:0] kill_all_account_q,
+    output logic                            kill_regs_walking_q,
+
+    // APPLY SUB-SLOT
+    input  logic  eval_all_apply_valid_a0,
+    input  logic  eval_all_apply_report_a0,
+    input  lane_t eval_all_apply_event_a0,
+    input  logic  eval_all_apply_valid_a1,
+    input  logic  eval_all_apply_report_a1,
+    input  lane_t eval_all_apply_event_a1,
+    input  logic  eval_all_apply_accept_a1,
+    output logic  kill_eval_session_rate_a1,
+
+    // WALKER
+    output logic                              kill_ingress_visit_valid,
+    output logic         [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
+    input  logic                              ingress_kill_visit_taken,
+    input  logic                              otable_kill_visit_done_a1,
+    input  logic                              otable_kill_visit_mark_a1,
+    input  order_entry_t                      otable_kill_visit_entry_a1,
+    input  logic                              otable_kill_rewalk_a1,
+
+    // GATE CANCELS
+    output logic         kill_ingress_cancel_valid,
+    output order_beat0_t kill_ingress_cancel_record,
+    input  logic         ingress_kill_cancel_ready
+);
+
+  // KILL PIN
+  logic kill_pin_sync;
+
+  erd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_kill_pin_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(kill_pin),
+      .sync_out(kill_pin_sync)
+  );
+
+  // KILL WRITES
+  logic write_global;
+  logic write_session;
+  logic write_account;
+  logic [SESSION_INDEX_WIDTH-1:0] write_session_index;
+  logic [ACCOUNT_INDEX_WIDTH-1:0] write_account_index;
+  logic global_en;
+  logic global_d;
+
+  assign write_session_index = regs_kill_write_index[SESSION_INDEX_WIDTH-1:0];
+  assign write_account_index = regs_kill_write_index[ACCOUNT_INDEX_WIDTH-1:0];
+  assign write_global = regs_kill_write_valid && regs_kill_write_level == KILL_GLOBAL;
+  assign write_session = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION
+      && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(SESSIONS);
+  assign write_account = regs_kill_write_valid && regs_kill_write_level == KILL_ACCOUNT
+      && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
+
+  // The synchronized pin wins over a clearing write in the same cycle.
+  assign global_en = write_global || kill_pin_sync;
+  assign global_d = kill_pin_sync || regs_kill_write_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_all_global_q <= 1'b0;
+    else if (global_en) kill_all_global_q <= global_d;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_all_session_q <= '0;
+    end else begin
+      for (int session = 0; session < SESSIONS; session++) begin
+        if (write_session && write_session_index == SESSION_INDEX_WIDTH'(session)) begin
+          kill_all_session_q[session] <= regs_kill_write_value;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_all_account_q <= '0;
+    end else begin
+      for (int account = 0; account < ACCOUNTS; account++) begin
+        if (write_account && write_account_index == ACCOUNT_INDEX_WIDTH'(account)) begin
+          kill_all_account_q[account] <= regs_kill_write_value;
+        end
+      end
+    end
+  end
+
+  // NEW KILLS
+  logic kill_walker_rise;
+  logic kill_walker_any_q;
+  logic kill_any;
+
+  assign kill_walker_rise = (global_en && global_d && !kill_all_global_q)
+      || (write_session && regs_kill_write_value && !kill_all_session_q[write_session_index])
+      || (write_account && regs_kill_write_value && !kill_all_account_q[write_account_index]);
+
+  assign kill_any = kill_all_global_q || kill_all_session_q != '0 || kill_all_account_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_walker_any_q <= 1'b0;
+    else kill_walker_any_q <= kill_any;
+  end
+
+  // KILL SAMPLING
+  logic sample_session_range;
+  logic sample_account_range;
+
+  assign sample_session_range = ingress_kill_session_q < SESSION_FIELD_WIDTH'(SESSIONS);
+  assign sample_account_range = ingress_kill_account_q < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
+
+  always_comb begin
+    kill_ingress_killed = KILL_NONE;
+    if (kill_all_global_q) begin
+      kill_ingress_killed = KILL_GLOBAL;
+    end else if (sample_session_range
+        && kill_all_session_q[ingress_kill_session_q[SESSION_INDEX_WIDTH-1:0]]) begin
+      kill_ingress_killed = KILL_SESSION;
+    end else if (sample_account_range
+        && kill_all_account_q[ingress_kill_account_q[ACCOUNT_INDEX_WIDTH-1:0]]) begin
+      kill_ingress_killed = KILL_ACCOUNT;
+    end
+  end
+
+  // TOKEN BUCKETS
+  erd_token_buckets u_token_buckets (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ingress_all_phase_q        (ingress_all_phase_q),
+      .ingress_all_order_w2       (ingress_all_order_w2),
+      .ingress_all_order_w3       (ingress_all_order_w3),
+      .ingress_all_order_w4       (ingress_all_order_w4),
+      .ingress_all_order_w5       (ingress_all_order_w5),
+      .regs_all_session_q         (regs_all_session_q),
+      .tables_all_order_account_w2(tables_all_order_account_w2),
+      .ingress_kill_session_q     (ingress_kill_session_q),
+      .eval_all_apply_event_a0    (eval_all_apply_event_a0),
+      .eval_all_apply_event_a1    (eval_all_apply_event_a1),
+      .expo_kill_bucket_time_w3   (expo_kill_bucket_time_w3),
+      .kill_expo_refill_w4        (kill_expo_refill_w4),
+      .eval_all_apply_valid_a0    (eval_all_apply_valid_a0),
+      .eval_all_apply_report_a0   (eval_all_apply_report_a0),
+      .eval_all_apply_valid_a1    (eval_all_apply_valid_a1),
+      .eval_all_apply_report_a1   (eval_all_apply_report_a1),
+      .eval_all_apply_accept_a1   (eval_all_apply_accept_a1),
+      .kill_eval_session_rate_a1  (kill_eval_session_rate_a1)
+  );
+
+  // WALKER
+  erd_kill_walker u_kill_walker (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ingress_all_phase_q       (ingress_all_phase_q),
+      .kill_walker_rise          (kill_walker_rise),
+      .kill_walker_any_q         (kill_walker_any_q),
+      .kill_ingress_visit_valid  (kill_ingress_visit_valid),
+      .kill_ingress_visit_set    (kill_ingress_visit_set),
+      .ingress_kill_visit_taken  (ingress_kill_visit_taken),
+      .otable_kill_visit_entry_a1(otable_kill_visit_entry_a1),
+      .otable_kill_visit_done_a1 (otable_kill_visit_done_a1),
+      .otable_kill_visit_mark_a1 (otable_kill_visit_mark_a1),
+      .otable_kill_rewalk_a1     (otable_kill_rewalk_a1),
+      .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
+      .kill_ingress_cancel_record(kill_ingress_cancel_record),
+      .ingress_kill_cancel_ready (ingress_kill_cancel_ready),
+      .kill_regs_walking_q       (kill_regs_walking_q)
+  );
+
+endmodule
