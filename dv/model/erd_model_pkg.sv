@@ -1,0 +1,2114 @@
+package erd_model_pkg;
+  import erd_pkg::*;
+
+  // Fields are widened into int and 128-bit arithmetic on purpose, and Verilator does not count
+  // class members read through a handle as used. The package also holds its helper classes.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off DECLFILENAME */
+
+  // ROW IMAGES
+  localparam int unsigned ROW_IMAGE_WIDTH = TABLE_DATA_WORDS * 32;
+  localparam int unsigned INSTRUMENT_ROW_BITS = 244;
+  localparam int unsigned ACCOUNT_ROW_BITS = 340;
+  localparam int unsigned REF_ROW_BITS = 105;
+  localparam int unsigned ORDER_ENTRY_BITS = 467;
+  localparam int unsigned POSITION_ENTRY_BITS = 177;
+  localparam int unsigned ACCOUNT_STATE_BITS = 304;
+  localparam int unsigned TABLE_COUNT = 6;
+  localparam int unsigned TABLE_ROW_BITS = 24;
+  localparam int unsigned SESSION_KEY_BITS = SESSION_INDEX_WIDTH + COID_WIDTH;
+  localparam int unsigned POSITION_KEY_BITS = ACCOUNT_FIELD_WIDTH + INSTRUMENT_FIELD_WIDTH;
+
+  // TIMING OF THE GATE
+  localparam longint unsigned WINDOW_CYCLES = 4;
+  localparam longint unsigned KILL_WRITE_DELAY = 2;  // bit set from tw + 2
+  localparam longint unsigned KILL_PIN_DELAY = 3;  // bit set from tp + 3
+  localparam longint unsigned FEED_FOLD_DELAY = 2;
+  localparam longint unsigned DRAIN_BOUND = 64 * WINDOW_CYCLES;
+  localparam longint unsigned EMPTY_DRAIN_BOUND = 2 * WINDOW_CYCLES;
+  localparam longint unsigned COUNTER_SETTLE = 48;
+  localparam longint unsigned REGISTER_SETTLE = 2;
+
+  localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+
+  localparam bit [127:0] ONE_TOKEN = 128'd1 << TOKEN_FRACTION_WIDTH;
+  localparam bit [127:0] NOTIONAL_RANGE = 128'd1 << NOTIONAL_WIDTH;
+  localparam bit [127:0] NOTIONAL_SATURATED = NOTIONAL_RANGE - 128'd1;
+
+  // CALL ORDER WITHIN ONE CYCLE
+  localparam int SLOT_FRONT = 0;
+  localparam int SLOT_WRITE = 1;
+  localparam int SLOT_READ = 2;
+  localparam int SLOT_PIN = 3;
+  localparam int SLOT_REPORT = 4;
+  localparam int SLOT_ORDER = 5;
+  localparam int SLOT_REF = 6;
+
+  typedef bit [ROW_IMAGE_WIDTH-1:0] row_image_t;
+  typedef bit [2+TABLE_ROW_BITS:0] bank_key_t;  // {table id, row}
+  typedef bit [SESSION_KEY_BITS-1:0] cancel_key_t;  // {session, client order id}
+
+  // EXPECTATIONS
+  typedef struct {
+    longint unsigned cycle;
+    bit accept;
+    bit [7:0] reason;
+    bit [7:0] session;
+    bit [63:0] client_order_id;
+    bit [31:0] sequence_number;
+    bit exact;  // 0 only where a walker mark may or may not have happened
+  } verdict_expect_t;
+
+  typedef struct {
+    bit [255:0] beat0;
+    bit [255:0] beat1;
+    bit [32:0]  tuser;
+  } egress_expect_t;
+
+  // Timestamp, sequence number and epoch of a gate cancel depend on walker timing.
+  typedef struct {
+    bit [255:0] beat0;
+    audit_record_t audit;
+    int unsigned allowed;
+    int unsigned required;
+  } gate_cancel_t;
+
+  // INTERNAL RECORDS
+  typedef enum int {
+    CHANGE_ENABLE,
+    CHANGE_GLOBAL,
+    CHANGE_SESSION,
+    CHANGE_ACCOUNT
+  } change_kind_e;
+
+  typedef struct {
+    longint unsigned effective;
+    change_kind_e kind;
+    int unsigned index;
+    bit [31:0] value;
+  } timed_change_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned instrument;
+    ref_row_t row;
+  } feed_update_t;
+
+  typedef enum int {
+    CALL_WRITE,
+    CALL_PIN_RISE,
+    CALL_PIN_FALL,
+    CALL_REPORT,
+    CALL_ORDER,
+    CALL_REF
+  } call_kind_e;
+
+  typedef struct {
+    call_kind_e kind;
+    longint unsigned cycle;
+    bit [255:0] beat0;
+    bit [255:0] beat1;
+    bit tlast0;
+    bit have_beat1;
+    bit tlast1;
+    bit [63:0] tod;
+    bit [11:0] address;
+    bit [31:0] data;
+    bit [1:0] response;
+  } call_t;
+
+  typedef enum int {
+    DRAIN_IDLE,
+    DRAIN_BUSY,
+    DRAIN_UNKNOWN
+  } drain_e;
+
+  // HELPERS
+  function automatic int unsigned fold_index(bit [127:0] key, int unsigned key_bits,
+                                             int unsigned index_bits);
+    int unsigned index = 0;
+    for (int unsigned i = 0; i < key_bits; i++) begin
+      if (key[i]) index ^= 1 << (i % index_bits);
+    end
+    return index;
+  endfunction
+
+  function automatic int unsigned open_set_of(bit [SESSION_INDEX_WIDTH-1:0] session,
+                                              bit [COID_WIDTH-1:0] client_order_id);
+    return fold_index({59'b0, session, client_order_id}, SESSION_KEY_BITS, OPEN_SET_WIDTH);
+  endfunction
+
+  function automatic int unsigned position_set_of(bit [15:0] account, bit [15:0] instrument);
+    return fold_index({96'b0, account, instrument}, POSITION_KEY_BITS, POSITION_SET_WIDTH);
+  endfunction
+
+  function automatic bit [127:0] magnitude(bit [PRICE_WIDTH-1:0] price);
+    bit [PRICE_WIDTH-1:0] positive = price[PRICE_WIDTH-1] ? ~price + 1'b1 : price;
+    return {88'b0, positive};
+  endfunction
+
+  function automatic longint signed_price(bit [PRICE_WIDTH-1:0] price);
+    return longint'($signed(price));
+  endfunction
+
+  function automatic row_image_t row_mask(int unsigned width);
+    row_image_t mask = '0;
+    for (int unsigned i = 0; i < width; i++) mask[i] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic int unsigned row_bits(int unsigned table_id);
+    case (table_id)
+      TABLE_INSTRUMENT: return INSTRUMENT_ROW_BITS;
+      TABLE_ACCOUNT: return ACCOUNT_ROW_BITS;
+      TABLE_REF_PRICE: return REF_ROW_BITS;
+      TABLE_OPEN_ORDER: return ORDER_ENTRY_BITS;
+      TABLE_POSITION: return POSITION_ENTRY_BITS;
+      default: return ACCOUNT_STATE_BITS;
+    endcase
+  endfunction
+
+  function automatic int unsigned table_depth(int unsigned table_id);
+    case (table_id)
+      TABLE_INSTRUMENT, TABLE_REF_PRICE: return INSTRUMENTS;
+      TABLE_OPEN_ORDER: return OPEN_SETS;
+      TABLE_POSITION: return POSITION_SETS;
+      default: return ACCOUNTS;
+    endcase
+  endfunction
+
+  function automatic bit [127:0] saturate_notional(bit [127:0] value);
+    return value > NOTIONAL_SATURATED ? NOTIONAL_SATURATED : value;
+  endfunction
+
+  function automatic bit [47:0] worst_case(bit sell, longint net, longint unsigned open_buy,
+                                           longint unsigned open_sell);
+    longint worst = sell ? longint'(open_sell) - net : net + longint'(open_buy);
+    return worst[47:0];
+  endfunction
+
+  // Immutable once made, so state copies may share it.
+  class erd_model_commit;
+    longint unsigned accepted;
+    longint unsigned boundary;
+    row_image_t bank[bank_key_t];
+    session_config_t session[SESSIONS];
+    bit [63:0] max_age;
+  endclass
+
+  // Everything an event can change. A shallow copy is a full copy, because commits are immutable.
+  class erd_model_state;
+    // TIME BASE
+    bit init_done;
+    bit open_known;
+    longint unsigned open_cycle;
+
+    // CONTROL AND KILL
+    bit control_enable;
+    bit enable_in_force;
+    timed_change_t changes[$];
+    bit kill_global;
+    bit [SESSIONS-1:0] kill_session;
+    bit kill_account[int unsigned];
+    bit walk_global;
+    bit [SESSIONS-1:0] walk_session;
+    bit walk_account[int unsigned];
+    bit any_kill;
+    bit pin_rise_seen;
+    bit pin_fall_seen;
+    longint unsigned pin_rise;
+    longint unsigned pin_fall;
+    bit kill_change_seen;
+    longint unsigned last_kill_effective;
+    bit [31:0] kill_account_index;
+    longint unsigned register_write[bit [11:0]];
+
+    // CONFIGURATION
+    session_config_t shadow_session[SESSIONS];
+    session_config_t active_session[SESSIONS];
+    bit [63:0] shadow_max_age;
+    bit [63:0] active_max_age;
+    row_image_t open_bank[bank_key_t];
+    row_image_t active_bank[bank_key_t];
+    longint unsigned active_time;
+    row_image_t config_table[bank_key_t];
+    longint unsigned config_time[bank_key_t];
+    erd_model_commit pending[$];
+    erd_model_commit foreknown[$];
+    bit [EPOCH_WIDTH-1:0] epoch;
+    bit open_bank_index;
+    bit drain_known;
+    longint unsigned drain_boundary;
+    int unsigned drain_rows;
+    bit commit_seen;
+    longint unsigned last_commit_accepted;
+    longint unsigned last_commit_boundary;
+
+    // REFERENCE PRICE FEED
+    ref_row_t feed_row[int unsigned];
+    longint unsigned feed_time[int unsigned];
+    feed_update_t feed_pending[$];
+
+    // STATE TABLES
+    order_entry_t orders[int unsigned];  // set x WAYS + way, valid entries only
+    row_image_t order_invalid[int unsigned];  // rows written with valid 0
+    bit order_stale[int unsigned];  // freed rows with unknown contents
+    bit mark_uncertain[int unsigned];
+    position_entry_t positions[int unsigned];
+    row_image_t position_invalid[int unsigned];
+    bit position_stale[int unsigned];
+    account_state_t account_state[int unsigned];
+    bucket_t session_bucket[SESSIONS];
+
+    // LEDGER FOR THE POSITION INVARIANT
+    longint fill_net[bit [31:0]];
+    bit ledger_suspended;
+
+    // COUNTERS AND SEQUENCES
+    bit [31:0] reason_counter[REASON_COUNTERS];
+    bit [31:0] report_counter[8];
+    bit [31:0] unknown_counter;
+    bit [31:0] malformed_counter;
+    bit [31:0] overfill_counter;
+    bit [31:0] walker_counter;
+    bit [SEQUENCE_WIDTH-1:0] order_sequence;
+    bit [SEQUENCE_WIDTH-1:0] report_sequence;
+    bit any_order;
+    bit any_report;
+    longint unsigned last_order;
+    longint unsigned last_report;
+
+    // TABLE ACCESS REGISTERS
+    bit [31:0] table_select;
+    bit [31:0] table_row;
+    bit [31:0] table_data[TABLE_DATA_WORDS];
+    bit table_data_exact[TABLE_DATA_WORDS];
+    bit table_error;
+    bit table_error_exact;
+    bit any_table_command;
+    longint unsigned last_table_command;
+
+    function new();
+      table_error_exact = 1'b1;
+      foreach (table_data_exact[i]) table_data_exact[i] = 1'b1;
+    endfunction
+
+    function erd_model_state clone();
+      clone = new this;
+    endfunction
+  endclass
+
+  class erd_ref_model;
+    verdict_expect_t verdict_q[$];
+    egress_expect_t egress_q[$];
+    audit_record_t audit_q[$];
+    bit audit_exact_q[$];  // one per audit_q record
+    gate_cancel_t cancel_set[cancel_key_t];
+    int unsigned cancel_seen[cancel_key_t];
+    bit [SEQUENCE_WIDTH-1:0] gate_cancel_next;
+    bit last_write_exact;
+    int unsigned invariant_errors;
+
+    protected erd_model_state st;
+    protected bit replaying;
+    protected longint unsigned known_until;
+
+    // CHECKPOINT
+    // Orders and reports are evaluated at their call, but a COMMIT accepted later in the same
+    // window can still reach their configuration read. The state before the oldest such event is
+    // kept with every call since, and replayed once the COMMIT is known.
+    protected bit cp_valid;
+    protected erd_model_state cp_state;
+    protected int unsigned cp_verdicts;
+    protected int unsigned cp_audits;
+    protected gate_cancel_t cp_cancel_set[cancel_key_t];
+    protected call_t cp_log[$];
+    protected longint unsigned cp_max_config;
+
+    function new();
+      invariant_errors = 0;
+      reset_all();
+    endfunction
+
+    // API: RESET AND TIME BASE
+
+    function void reset_all();
+      st = new();
+      verdict_q.delete();
+      egress_q.delete();
+      audit_q.delete();
+      audit_exact_q.delete();
+      cancel_set.delete();
+      cancel_seen.delete();
+      gate_cancel_next = '0;
+      last_write_exact = 1'b1;
+      replaying = 1'b0;
+      known_until = 0;
+      cp_valid = 1'b0;
+      cp_log.delete();
+      cp_cancel_set.delete();
+    endfunction
+
+    function void streams_open(longint unsigned cycle);
+      begin_call(cycle, SLOT_FRONT);
+      st.open_known = 1'b1;
+      st.open_cycle = cycle;
+      st.init_done  = 1'b1;
+    endfunction
+
+    // API: EVENTS
+
+    function void axil_write(longint unsigned cycle_accepted, bit [11:0] addr, bit [31:0] data,
+                             output bit [1:0] expected_resp);
+      call_t call;
+      begin_call(cycle_accepted, SLOT_WRITE);
+      expected_resp = do_write(cycle_accepted, addr, data);
+      call = empty_call(CALL_WRITE, cycle_accepted);
+      call.address = addr;
+      call.data = data;
+      call.response = expected_resp;
+      track_call(call, 1'b0, 0);
+    endfunction
+
+    function void axil_read(longint unsigned cycle_accepted, bit [11:0] addr,
+                            output bit [31:0] expected_data, output bit [1:0] expected_resp,
+                            output bit exact);
+      begin_call(cycle_accepted, SLOT_READ);
+      do_read(cycle_accepted, addr, expected_data, exact);
+      expected_resp = RESP_OKAY;
+    endfunction
+
+    function void kill_pin_rise(longint unsigned cycle_first_high);
+      begin_call(cycle_first_high, SLOT_PIN);
+      track_call(empty_call(CALL_PIN_RISE, cycle_first_high), 1'b0, 0);
+      do_pin_rise(cycle_first_high);
+    endfunction
+
+    // Added to the agreed calls: the cycle in which kill_pin is first sampled low again.
+    function void kill_pin_fall(longint unsigned cycle_first_low);
+      begin_call(cycle_first_low, SLOT_PIN);
+      track_call(empty_call(CALL_PIN_FALL, cycle_first_low), 1'b0, 0);
+      do_pin_fall(cycle_first_low);
+    endfunction
+
+    function void report(longint unsigned cycle, bit [255:0] beat, bit tlast, bit [63:0] tod);
+      call_t call = empty_call(CALL_REPORT, cycle);
+      begin_call(cycle, SLOT_REPORT);
+      call.beat0 = beat;
+      call.tlast0 = tlast;
+      call.tod = tod;
+      track_call(call, 1'b1, config_cycle(cycle));
+      do_report(cycle, beat, tlast, tod);
+    endfunction
+
+    function void order(longint unsigned t0, bit [255:0] beat0, bit tlast0, bit have_beat1,
+                        bit [255:0] beat1, bit tlast1, bit [63:0] tod);
+      call_t call = empty_call(CALL_ORDER, t0);
+      begin_call(t0 + 1, SLOT_ORDER);
+      call.beat0 = beat0;
+      call.tlast0 = tlast0;
+      call.have_beat1 = have_beat1;
+      call.beat1 = beat1;
+      call.tlast1 = tlast1;
+      call.tod = tod;
+      track_call(call, 1'b1, config_cycle(t0));
+      do_order(t0, beat0, tlast0, have_beat1, beat1, tlast1, tod);
+    endfunction
+
+    function void ref_price(longint unsigned cycle, bit [127:0] beat, bit [63:0] tod);
+      call_t call = empty_call(CALL_REF, cycle);
+      begin_call(cycle, SLOT_REF);
+      call.beat0 = {128'b0, beat};
+      call.tod   = tod;
+      track_call(call, 1'b0, 0);
+      do_ref_price(cycle, beat, tod);
+    endfunction
+
+    // API: READ-BACK
+
+    function bit get_position(bit [15:0] account, bit [15:0] instrument, output longint net,
+                              output longint unsigned open_buy, output longint unsigned open_sell);
+      int unsigned index;
+      net = 0;
+      open_buy = 0;
+      open_sell = 0;
+      if (!find_position(account, instrument, index)) return 1'b0;
+      net = longint'($signed(st.positions[index].net));
+      open_buy = longint'(st.positions[index].open_buy);
+      open_sell = longint'(st.positions[index].open_sell);
+      return 1'b1;
+    endfunction
+
+    function void get_account(bit [15:0] account, output bit [95:0] open_notional,
+                              output bit [95:0] executed_notional);
+      account_state_t state = account_state_of(account);
+      open_notional = state.open_notional;
+      executed_notional = state.executed_notional;
+    endfunction
+
+    function bit get_order(bit [7:0] session, bit [63:0] client_order_id,
+                           output order_entry_t entry);
+      int unsigned index;
+      entry = '0;
+      if (session >= SESSIONS || !find_order(session[4:0], client_order_id, index)) return 1'b0;
+      entry = st.orders[index];
+      return 1'b1;
+    endfunction
+
+    function int unsigned reason_count(int code);
+      return (code >= 0 && code < REASON_COUNTERS) ? st.reason_counter[code] : 0;
+    endfunction
+
+    function int unsigned report_count(int report_type);
+      return (report_type >= 0 && report_type < 8) ? st.report_counter[report_type] : 0;
+    endfunction
+
+    function int unsigned unknown_reports();
+      return st.unknown_counter;
+    endfunction
+
+    function int unsigned malformed_reports();
+      return st.malformed_counter;
+    endfunction
+
+    function int unsigned overfills();
+      return st.overfill_counter;
+    endfunction
+
+    // Marks made by the model, an upper bound of the gate cancels the walker issues.
+    function int unsigned walker_cancels();
+      return st.walker_counter;
+    endfunction
+
+    function bit [EPOCH_WIDTH-1:0] epoch();
+      return st.epoch;
+    endfunction
+
+    // API: GATE CANCELS
+
+    // Checks one gate-originated egress record and counts it against its key.
+    function bit gate_cancel_seen(bit [255:0] beat0, bit [255:0] beat1, bit [32:0] tuser);
+      cancel_key_t key = {beat0[28:24], beat0[127:64]};
+      bit ok = tuser[0] && tuser[32:1] == gate_cancel_next && beat1 == '0;
+      gate_cancel_next++;
+      if (!cancel_set.exists(key)) ok = 1'b0;
+      else if (cancel_set[key].beat0 != beat0 || seen_count(key) >= cancel_set[key].allowed) begin
+        ok = 1'b0;
+      end
+      cancel_seen[key] = seen_count(key) + 1;
+      return ok;
+    endfunction
+
+    function bit gate_cancel_audit_ok(audit_record_t record);
+      cancel_key_t   key = {record.session, record.client_order_id};
+      audit_record_t expected;
+      if (!cancel_set.exists(key)) return 1'b0;
+      expected = cancel_set[key].audit;
+      return record.kind == AUDIT_CANCEL && record.reason == '0 && record.event_type == 4'd1 &&
+          record.request == '0 && record.account == expected.account &&
+          record.instrument == expected.instrument && record.position_before == '0 &&
+          record.position_after == '0 && record.credit_before == '0 && record.credit_after == '0;
+    endfunction
+
+    // Keys whose required cancels were not all reported through gate_cancel_seen.
+    function int unsigned gate_cancels_missing();
+      int unsigned missing = 0;
+      foreach (cancel_set[key]) begin
+        if (seen_count(key) < cancel_set[key].required) missing++;
+      end
+      return missing;
+    endfunction
+
+    // TIME AND CHECKPOINT
+
+    protected function call_t empty_call(call_kind_e kind, longint unsigned cycle);
+      call_t call;
+      call.kind = kind;
+      call.cycle = cycle;
+      call.beat0 = '0;
+      call.beat1 = '0;
+      call.tlast0 = 1'b0;
+      call.have_beat1 = 1'b0;
+      call.tlast1 = 1'b0;
+      call.tod = '0;
+      call.address = '0;
+      call.data = '0;
+      call.response = '0;
+      return call;
+    endfunction
+
+    function longint unsigned config_cycle(longint unsigned cycle);
+      longint offset;
+      if (!st.open_known) return cycle + 1;
+      offset = longint'(cycle) - longint'(st.open_cycle);
+      offset = ((offset % longint'(WINDOW_CYCLES)) + longint'(WINDOW_CYCLES)) %
+          longint'(WINDOW_CYCLES);
+      return cycle + WINDOW_CYCLES - longint'(offset);
+    endfunction
+
+    protected function void begin_call(longint unsigned now, int slot);
+      if (!replaying) begin
+        known_until = (slot > SLOT_WRITE || now == 0) ? now : now - 1;
+        if (cp_valid && cp_max_config <= known_until + 1) begin
+          cp_valid = 1'b0;
+          cp_log.delete();
+          cp_cancel_set.delete();
+        end
+      end
+      apply_time(now);
+    endfunction
+
+    protected function void track_call(call_t call, bit is_event, longint unsigned config_read);
+      if (replaying) return;
+      if (is_event && !cp_valid && config_read > known_until + 1) begin
+        cp_state = st.clone();
+        cp_verdicts = verdict_q.size();
+        cp_audits = audit_q.size();
+        cp_cancel_set = cancel_set;
+        cp_log.delete();
+        cp_max_config = 0;
+        cp_valid = 1'b1;
+      end
+      if (!cp_valid) return;
+      cp_log.push_back(call);
+      if (is_event && config_read > cp_max_config) cp_max_config = config_read;
+    endfunction
+
+    protected function void rollback(longint unsigned now, erd_model_commit commit);
+      call_t log[$] = cp_log;
+      bit write_exact = last_write_exact;
+      if (verdict_q.size() < cp_verdicts || audit_q.size() < cp_audits) begin
+        invariant_errors++;
+        $error("model: expectations of a replayed window were consumed before the COMMIT at %0d",
+               now);
+      end
+      while (verdict_q.size() > cp_verdicts) void'(verdict_q.pop_back());
+      while (audit_q.size() > cp_audits) begin
+        void'(audit_q.pop_back());
+        void'(audit_exact_q.pop_back());
+      end
+      cancel_set = cp_cancel_set;
+      st = cp_state.clone();
+      st.foreknown.push_back(commit);
+      replaying = 1'b1;
+      foreach (log[i]) replay(log[i]);
+      replaying = 1'b0;
+      apply_time(now);
+      last_write_exact = write_exact;
+    endfunction
+
+    protected function void replay(call_t call);
+      bit [1:0] response;
+      case (call.kind)
+        CALL_WRITE: begin
+          begin_call(call.cycle, SLOT_WRITE);
+          response = do_write(call.cycle, call.address, call.data);
+          if (response != call.response) begin
+            invariant_errors++;
+            $error("model: replayed write to 0x%03h changed its response", call.address);
+          end
+        end
+        CALL_PIN_RISE: begin
+          begin_call(call.cycle, SLOT_PIN);
+          do_pin_rise(call.cycle);
+        end
+        CALL_PIN_FALL: begin
+          begin_call(call.cycle, SLOT_PIN);
+          do_pin_fall(call.cycle);
+        end
+        CALL_REPORT: begin
+          begin_call(call.cycle, SLOT_REPORT);
+          do_report(call.cycle, call.beat0, call.tlast0, call.tod);
+        end
+        CALL_ORDER: begin
+          begin_call(call.cycle + 1, SLOT_ORDER);
+          do_order(call.cycle, call.beat0, call.tlast0, call.have_beat1, call.beat1, call.tlast1,
+                   call.tod);
+        end
+        default: begin
+          begin_call(call.cycle, SLOT_REF);
+          do_ref_price(call.cycle, call.beat0[127:0], call.tod);
+        end
+      endcase
+    endfunction
+
+    protected function void apply_time(longint unsigned now);
+      int i = 0;
+
+      // register effects
+      while (i < st.changes.size()) begin
+        if (st.changes[i].effective <= now) begin
+          apply_change(st.changes[i]);
+          st.changes.delete(i);
+        end else begin
+          i++;
+        end
+      end
+
+      // commits
+      while (st.pending.size() > 0 && st.pending[0].boundary <= now) begin
+        apply_commit(st.pending.pop_front());
+      end
+
+      // reference prices no later order can miss
+      while (st.feed_pending.size() > 0 && st.feed_pending[0].cycle + FEED_FOLD_DELAY <= now) begin
+        feed_update_t update = st.feed_pending.pop_front();
+        st.feed_row[update.instrument]  = update.row;
+        st.feed_time[update.instrument] = update.cycle;
+      end
+    endfunction
+
+    protected function void apply_change(timed_change_t change);
+      case (change.kind)
+        CHANGE_ENABLE:  st.enable_in_force = change.value[0];
+        CHANGE_GLOBAL:  st.kill_global = change.value[0];
+        CHANGE_SESSION: st.kill_session = change.value;
+        default: begin
+          if (change.value[0]) st.kill_account[change.index] = 1'b1;
+          else st.kill_account.delete(change.index);
+        end
+      endcase
+      if (change.kind != CHANGE_ENABLE) begin
+        st.kill_change_seen = 1'b1;
+        st.last_kill_effective = change.effective;
+      end
+    endfunction
+
+    // The previous active bank has drained by now, because a COMMIT is refused while it drains.
+    protected function void apply_commit(erd_model_commit commit);
+      foreach (st.active_bank[key]) begin
+        st.config_table[key] = st.active_bank[key];
+        st.config_time[key]  = st.active_time;
+      end
+      st.active_bank = commit.bank;
+      st.active_time = commit.boundary;
+      st.active_session = commit.session;
+      st.active_max_age = commit.max_age;
+      st.epoch++;
+      st.open_bank_index = !st.open_bank_index;
+      st.drain_known = 1'b1;
+      st.drain_boundary = commit.boundary;
+      st.drain_rows = commit.bank.size();
+    endfunction
+
+    // CONFIGURATION VIEWS
+
+    protected function bit committed_row(bank_key_t key, longint unsigned config_read,
+                                         output row_image_t image, output longint unsigned written);
+      bit found = 1'b0;
+      image   = '0;
+      written = 0;
+      foreach (st.pending[i]) begin
+        if (st.pending[i].boundary <= config_read && st.pending[i].bank.exists(key)) begin
+          image   = st.pending[i].bank[key];
+          written = st.pending[i].boundary;
+          found   = 1'b1;
+        end
+      end
+      foreach (st.foreknown[i]) begin
+        if (st.foreknown[i].boundary <= config_read && st.foreknown[i].bank.exists(key)) begin
+          image   = st.foreknown[i].bank[key];
+          written = st.foreknown[i].boundary;
+          found   = 1'b1;
+        end
+      end
+      return found;
+    endfunction
+
+    protected function row_image_t config_row(bank_key_t key, longint unsigned config_read,
+                                              output longint unsigned written);
+      row_image_t image;
+      if (committed_row(key, config_read, image, written)) return image;
+      if (st.active_bank.exists(key)) begin
+        written = st.active_time;
+        return st.active_bank[key];
+      end
+      if (st.config_table.exists(key)) begin
+        written = st.config_time[key];
+        return st.config_table[key];
+      end
+      written = 0;
+      return '0;
+    endfunction
+
+    protected function bank_key_t key_of(int unsigned table_id, int unsigned row);
+      return {3'(table_id), 24'(row)};
+    endfunction
+
+    protected function instrument_row_t instrument_at(bit [15:0] instrument,
+                                                      longint unsigned config_read);
+      longint unsigned written;
+      row_image_t image;
+      if (instrument >= INSTRUMENTS) return '0;
+      image = config_row(key_of(TABLE_INSTRUMENT, instrument), config_read, written);
+      return image[INSTRUMENT_ROW_BITS-1:0];
+    endfunction
+
+    protected function account_row_t account_at(bit [15:0] account, longint unsigned config_read);
+      longint unsigned written;
+      row_image_t image;
+      if (account >= ACCOUNTS) return '0;
+      image = config_row(key_of(TABLE_ACCOUNT, account), config_read, written);
+      return image[ACCOUNT_ROW_BITS-1:0];
+    endfunction
+
+    // The newer of the feed and the configuration path wins, and the feed wins a tie.
+    protected function ref_row_t ref_at(bit [15:0] instrument, longint unsigned feed_before,
+                                        longint unsigned config_read, output bit from_feed);
+      longint unsigned written;
+      row_image_t image;
+      ref_row_t feed;
+      longint unsigned feed_cycle = 0;
+      bit feed_found = 1'b0;
+      from_feed = 1'b0;
+      if (instrument >= INSTRUMENTS) return '0;
+      image = config_row(key_of(TABLE_REF_PRICE, instrument), config_read, written);
+      if (st.feed_row.exists(instrument)) begin
+        feed = st.feed_row[instrument];
+        feed_cycle = st.feed_time[instrument];
+        feed_found = 1'b1;
+      end
+      foreach (st.feed_pending[i]) begin
+        if (st.feed_pending[i].instrument == instrument && st.feed_pending[i].cycle < feed_before)
+        begin
+          feed = st.feed_pending[i].row;
+          feed_cycle = st.feed_pending[i].cycle;
+          feed_found = 1'b1;
+        end
+      end
+      if (feed_found && feed_cycle >= written) begin
+        from_feed = 1'b1;
+        return feed;
+      end
+      return image[REF_ROW_BITS-1:0];
+    endfunction
+
+    protected function session_config_t session_at(int unsigned session,
+                                                   longint unsigned config_read);
+      session_config_t selected = st.active_session[session];
+      foreach (st.pending[i]) begin
+        if (st.pending[i].boundary <= config_read) selected = st.pending[i].session[session];
+      end
+      foreach (st.foreknown[i]) begin
+        if (st.foreknown[i].boundary <= config_read) selected = st.foreknown[i].session[session];
+      end
+      return selected;
+    endfunction
+
+    protected function bit [63:0] max_age_at(longint unsigned config_read);
+      bit [63:0] age = st.active_max_age;
+      foreach (st.pending[i])
+      if (st.pending[i].boundary <= config_read) age = st.pending[i].max_age;
+      foreach (st.foreknown[i]) begin
+        if (st.foreknown[i].boundary <= config_read) age = st.foreknown[i].max_age;
+      end
+      return age;
+    endfunction
+
+    protected function bit [EPOCH_WIDTH-1:0] epoch_at(longint unsigned config_read);
+      bit [EPOCH_WIDTH-1:0] value = st.epoch;
+      foreach (st.pending[i]) if (st.pending[i].boundary <= config_read) value++;
+      foreach (st.foreknown[i]) if (st.foreknown[i].boundary <= config_read) value++;
+      return value;
+    endfunction
+
+    protected function drain_e drain_state(longint unsigned cycle);
+      drain_e state = DRAIN_IDLE;
+      if (st.drain_known) begin
+        if (st.drain_rows == 0) begin
+          if (cycle < st.drain_boundary + EMPTY_DRAIN_BOUND) state = DRAIN_UNKNOWN;
+        end else if (cycle + WINDOW_CYCLES < st.drain_boundary + WINDOW_CYCLES * st.drain_rows)
+        begin
+          state = DRAIN_BUSY;
+        end else if (cycle < st.drain_boundary + DRAIN_BOUND) begin
+          state = DRAIN_UNKNOWN;
+        end
+      end
+      // A second COMMIT before the first one's boundary is taken as accepted, but not exactly.
+      if (st.pending.size() > 0 && state == DRAIN_IDLE) state = DRAIN_UNKNOWN;
+      return state;
+    endfunction
+
+    // STATE LOOKUPS
+
+    protected function bit find_order(bit [SESSION_INDEX_WIDTH-1:0] session,
+                                      bit [COID_WIDTH-1:0] client_order_id,
+                                      output int unsigned index);
+      int unsigned set = open_set_of(session, client_order_id);
+      index = 0;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        int unsigned slot = set * WAYS + way;
+        if (st.orders.exists(
+                slot
+            ) && st.orders[slot].session == session &&
+                st.orders[slot].client_order_id == client_order_id) begin
+          index = slot;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    protected function bit free_order_way(int unsigned set, output int unsigned index);
+      index = 0;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (!st.orders.exists(set * WAYS + way)) begin
+          index = set * WAYS + way;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    protected function bit find_position(bit [15:0] account, bit [15:0] instrument,
+                                         output int unsigned index);
+      int unsigned set = position_set_of(account, instrument);
+      index = 0;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        int unsigned slot = set * WAYS + way;
+        if (st.positions.exists(
+                slot
+            ) && st.positions[slot].account == account &&
+                st.positions[slot].instrument == instrument) begin
+          index = slot;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    protected function bit free_position_way(int unsigned set, output int unsigned index);
+      index = 0;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (!st.positions.exists(set * WAYS + way)) begin
+          index = set * WAYS + way;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    protected function void position_values(bit [15:0] account, bit [15:0] instrument,
+                                            output longint net, output longint unsigned open_buy,
+                                            output longint unsigned open_sell);
+      void'(get_position(account, instrument, net, open_buy, open_sell));
+    endfunction
+
+    protected function account_state_t account_state_of(bit [15:0] account);
+      return st.account_state.exists(account) ? st.account_state[account] : '0;
+    endfunction
+
+    // Saturates at 2^96 - 1, because the executed part alone may already be saturated.
+    protected function bit [127:0] credit_used(bit [15:0] account);
+      account_state_t state = account_state_of(account);
+      return saturate_notional({32'b0, state.open_notional} + {32'b0, state.executed_notional});
+    endfunction
+
+    protected function bit [127:0] reserve_quantity(order_entry_t entry);
+      bit [127:0] live = {96'b0, entry.live.leaves};
+      bit [127:0] requested = {96'b0, entry.requested.leaves};
+      if (entry.replace_pending && requested > live) return requested;
+      return live;
+    endfunction
+
+    protected function bit [127:0] reserve_notional(order_entry_t entry);
+      bit [127:0] live = {32'b0, entry.live.open_notional};
+      bit [127:0] requested = {32'b0, entry.requested.open_notional};
+      if (entry.replace_pending && requested > live) return requested;
+      return live;
+    endfunction
+
+    // Moves the open quantity of one side and the open notional of the account.
+    protected function void move_exposure(bit [15:0] account, bit [15:0] instrument, bit sell,
+                                          longint delta_quantity, bit [127:0] notional_old,
+                                          bit [127:0] notional_new);
+      int unsigned index;
+      account_state_t state = account_state_of(account);
+      if (find_position(account, instrument, index)) begin
+        position_entry_t position = st.positions[index];
+        if (sell) position.open_sell = position.open_sell + delta_quantity[47:0];
+        else position.open_buy = position.open_buy + delta_quantity[47:0];
+        st.positions[index] = position;
+        free_position_if_empty(index);
+      end else if (delta_quantity != 0) begin
+        count_error($sformatf(
+                    "no position entry for account %0d instrument %0d", account, instrument));
+      end
+      state.open_notional = state.open_notional - notional_old[95:0] + notional_new[95:0];
+      st.account_state[account] = state;
+    endfunction
+
+    protected function void free_position_if_empty(int unsigned index);
+      position_entry_t position = st.positions[index];
+      if (position.net == '0 && position.open_buy == '0 && position.open_sell == '0) begin
+        st.positions.delete(index);
+        st.position_stale[index] = 1'b1;
+        st.position_invalid.delete(index);
+      end
+    endfunction
+
+    protected function bit kill_set_anywhere();
+      return st.walk_global || st.walk_session != '0 || st.walk_account.size() > 0;
+    endfunction
+
+    protected function int unsigned seen_count(cancel_key_t key);
+      return cancel_seen.exists(key) ? cancel_seen[key] : 0;
+    endfunction
+
+    protected function void count_error(string message);
+      invariant_errors++;
+      $error("model: %s", message);
+    endfunction
+
+    // TOKEN BUCKETS
+
+    protected function bit [127:0] refill(bucket_t bucket, bit [63:0] tod, bit [31:0] rate,
+                                          bit [15:0] burst);
+      bit [ 63:0] elapsed = tod - bucket.bucket_time;
+      bit [127:0] level = {80'b0, bucket.bucket_level};
+      bit [127:0] cap = {112'b0, burst} << TOKEN_FRACTION_WIDTH;
+      // A step backwards adds nothing but is still clipped to the burst.
+      if (!elapsed[63]) level = level + {64'b0, elapsed} * {96'b0, rate};
+      return level > cap ? cap : level;
+    endfunction
+
+    // STATIC CHECK ARITHMETIC
+
+    protected function bit tick_aligned(bit [127:0] price_magnitude, instrument_row_t row);
+      bit [127:0] quotient = (price_magnitude * {87'b0, row.tick_recip}) >> TICK_RECIP_SHIFT;
+      if (row.tick_size == '0) return 1'b0;
+      return quotient * {96'b0, row.tick_size} == price_magnitude;
+    endfunction
+
+    protected function bit lot_aligned(bit [31:0] quantity, instrument_row_t row);
+      bit [127:0] wide = {96'b0, quantity};
+      bit [127:0] quotient = (wide * {95'b0, row.lot_recip}) >> LOT_RECIP_SHIFT;
+      if (row.lot_size == '0) return 1'b0;
+      return quotient * {96'b0, row.lot_size} == wide;
+    endfunction
+
+    protected function bit outside_collar(bit [PRICE_WIDTH-1:0] price, bit sell,
+                                          bit [PRICE_WIDTH-1:0] reference_price,
+                                          instrument_row_t row);
+      bit [31:0] field = sell ? row.collar_sell : row.collar_buy;
+      longint bound;
+      if (row.collar_bps) begin
+        bit [127:0] scaled = magnitude(
+            reference_price
+        ) * {112'b0, field[15:0]} * {105'b0, BPS_SCALE};
+        scaled = scaled >> BPS_SHIFT;
+        bound  = longint'(scaled[62:0]);
+      end else begin
+        bound = longint'($signed(field));
+      end
+      if (sell) return signed_price(price) < signed_price(reference_price) - bound;
+      return signed_price(price) > signed_price(reference_price) + bound;
+    endfunction
+
+    // ORDERS
+
+    protected function void do_order(longint unsigned t0, bit [255:0] beat0, bit tlast0,
+                                     bit have_beat1, bit [255:0] beat1, bit tlast1, bit [63:0] tod);
+      order_beat0_t head = beat0;
+      order_beat1_t tail = have_beat1 ? beat1 : '0;
+      bit [SEQUENCE_WIDTH-1:0] sequence_number = st.order_sequence;
+      longint unsigned config_read = config_cycle(t0);
+      bit [SESSION_INDEX_WIDTH-1:0] session = head.session[SESSION_INDEX_WIDTH-1:0];
+      bit framing, bad_field, session_in_range, account_in_range, instrument_in_range;
+      bit is_new, is_cancel, is_replace, sell, exact, accept, reference_from_feed;
+      session_config_t session_config;
+      account_row_t account_row;
+      instrument_row_t instrument_row;
+      ref_row_t reference_row;
+      bit [127:0] price_magnitude, unit_notional, notional;
+      bit [127:0] session_level, account_level;
+      bit [7:0] reason;
+      int unsigned match_index, free_index, position_index, free_position_index;
+      bit match_found, free_found, position_found, free_position_found;
+      order_entry_t entry;
+      longint net;
+      longint unsigned open_buy, open_sell;
+      bit [127:0] delta_quantity, delta_notional;
+      account_state_t  account_state;
+      audit_record_t   record;
+      verdict_expect_t verdict;
+
+      // DECODE
+      st.order_sequence++;
+      st.any_order = 1'b1;
+      st.last_order = t0;
+      framing = !have_beat1 || tlast0 || !tlast1 || head.kind != KIND_ORDER;
+      bad_field = head.order_type > ORDER_REPLACE || head.side > SIDE_SELL;
+      is_new = head.order_type == ORDER_NEW;
+      is_cancel = head.order_type == ORDER_CANCEL;
+      is_replace = head.order_type == ORDER_REPLACE;
+      sell = head.side[0];
+      session_in_range = head.session < SESSIONS;
+      account_in_range = head.account < ACCOUNTS;
+      instrument_in_range = head.instrument < INSTRUMENTS;
+      session_config = session_in_range ? session_at(session, config_read) : '0;
+      account_row = account_at(head.account, config_read);
+      instrument_row = instrument_at(head.instrument, config_read);
+      reference_row = ref_at(head.instrument, t0, config_read, reference_from_feed);
+      price_magnitude = magnitude(tail.price);
+      unit_notional = price_magnitude * {104'b0, instrument_row.multiplier};
+      notional = {96'b0, tail.quantity} * unit_notional;
+      exact = 1'b1;
+
+      // EGRESS
+      if (!replaying) begin
+        egress_expect_t forward;
+        forward.beat0 = beat0;
+        forward.beat1 = have_beat1 ? beat1 : '0;
+        forward.tuser = {sequence_number, 1'b0};
+        egress_q.push_back(forward);
+      end
+
+      // STATIC CHECKS
+      reason = REASON_NONE;
+      if (framing) reason = REASON_FRAMING;
+      else if (bad_field) reason = REASON_BAD_FIELD;
+      else if (!st.enable_in_force) reason = REASON_GATE_DISABLED;
+      else if (!session_in_range || !session_config.enabled) reason = REASON_UNKNOWN_SESSION;
+      else if (!account_in_range || !account_row.valid) reason = REASON_UNKNOWN_ACCOUNT;
+      else if (!instrument_in_range || !instrument_row.valid) reason = REASON_UNKNOWN_INSTRUMENT;
+      else if (st.kill_global) reason = REASON_KILL_GLOBAL;
+      else if (st.kill_session[session]) reason = REASON_KILL_SESSION;
+      else if (st.kill_account.exists(head.account)) reason = REASON_KILL_ACCOUNT;
+      else if (!is_cancel) begin
+        if (tail.quantity == '0) reason = REASON_BAD_QUANTITY;
+        else if (tail.quantity > account_row.max_quantity) reason = REASON_MAX_QUANTITY;
+        else if (notional > {64'b0, account_row.max_notional}) reason = REASON_MAX_NOTIONAL;
+        else if (!tick_aligned(price_magnitude, instrument_row)) reason = REASON_TICK;
+        else if (!lot_aligned(tail.quantity, instrument_row)) reason = REASON_LOT;
+        else if (instrument_row.restricted[account_row.account_class]) reason = REASON_RESTRICTED;
+        else if (!reference_row.valid) reason = REASON_REF_MISSING;
+        else if (tod - reference_row.stamp > max_age_at(config_read)) reason = REASON_REF_STALE;
+        else if (outside_collar(tail.price, sell, reference_row.price, instrument_row)) begin
+          reason = REASON_COLLAR;
+        end
+      end
+
+      // BUCKET REFILL
+      account_state = account_state_of(head.account);
+      session_level = '0;
+      account_level = '0;
+      if (!framing && !bad_field) begin
+        if (session_in_range) begin
+          session_level =
+              refill(st.session_bucket[session], tod, session_config.rate, session_config.burst);
+        end
+        if (account_in_range) begin
+          bucket_t bucket;
+          bucket.bucket_level = account_state.bucket_level;
+          bucket.bucket_time = account_state.bucket_time;
+          account_level = refill(bucket, tod, account_row.rate, account_row.burst);
+        end
+      end
+
+      // EXPOSURE LOOP
+      match_found = find_order(session, head.client_order_id, match_index);
+      free_found = free_order_way(open_set_of(session, head.client_order_id), free_index);
+      position_found = find_position(head.account, head.instrument, position_index);
+      free_position_found =
+          free_position_way(position_set_of(head.account, head.instrument), free_position_index);
+      position_values(head.account, head.instrument, net, open_buy, open_sell);
+      entry = match_found ? st.orders[match_index] : '0;
+      delta_quantity = '0;
+      delta_notional = '0;
+      if (reason == REASON_NONE) begin
+        bit check_position, check_credit, exposure_sell;
+        if (is_new) begin
+          delta_quantity = {96'b0, tail.quantity};
+          delta_notional = notional;
+        end else if (is_replace && match_found) begin
+          bit [127:0] requested_quantity = {96'b0, tail.quantity};
+          bit [127:0] live_quantity = {96'b0, entry.live.leaves};
+          bit [127:0] live_notional = {32'b0, entry.live.open_notional};
+          if (requested_quantity > live_quantity)
+            delta_quantity = requested_quantity - live_quantity;
+          if (notional > live_notional) delta_notional = notional - live_notional;
+        end
+        // A replace meets the position checks only with dQ > 0 and the credit checks only with dR
+        // > 0.
+        check_position = is_new || (is_replace && delta_quantity != '0);
+        check_credit   = is_new || (is_replace && delta_notional != '0);
+        // A replace moves the exposure of the entry it names, so its side is the entry's.
+        exposure_sell  = is_new ? sell : entry.side;
+        if (!is_new && match_found && st.mark_uncertain.exists(match_index)) exact = 1'b0;
+
+        if (is_new && match_found) reason = REASON_DUPLICATE;
+        else if (!is_new && (!match_found || entry.account != head.account ||
+                             entry.instrument != head.instrument)) begin
+          reason = REASON_UNKNOWN_ORDER;
+        end else if (!is_new && entry.cancel_pending) reason = REASON_CANCEL_PENDING;
+        else if (is_replace && entry.replace_pending) reason = REASON_REPLACE_PENDING;
+        else if (is_new && !free_found) reason = REASON_ORDER_SET_FULL;
+        else if (is_new && !position_found && !free_position_found) begin
+          reason = REASON_POSITION_SET_FULL;
+        end else if (!is_cancel) begin
+          longint quantity_step = longint'(delta_quantity[63:0]);
+          bit [127:0] credit = {32'b0, account_state.open_notional} +
+              {32'b0, account_state.executed_notional} + delta_notional;
+          if (check_position && exposure_sell &&
+              instrument_row.short_sell_restricted[account_row.account_class] &&
+              longint'(open_sell) + quantity_step - net > 0) begin
+            reason = REASON_SHORT_SELL_RESTRICTED;
+          end else if (check_position && !exposure_sell &&
+                       net + longint'(open_buy) + quantity_step > longint'(account_row.long_limit))
+          begin
+            reason = REASON_LONG_LIMIT;
+          end else if (check_position && exposure_sell &&
+                       longint'(open_sell) + quantity_step - net >
+                       longint'(account_row.short_limit)) begin
+            reason = REASON_SHORT_LIMIT;
+          end else if (check_credit && credit >= NOTIONAL_RANGE) begin
+            reason = REASON_CREDIT_OVERFLOW;
+          end else if (check_credit && credit > {32'b0, account_row.credit_limit}) begin
+            reason = REASON_CREDIT_LIMIT;
+          end else if (session_level < ONE_TOKEN) begin
+            reason = REASON_SESSION_RATE;
+          end else if (account_level < ONE_TOKEN) begin
+            reason = REASON_ACCOUNT_RATE;
+          end
+        end
+      end
+      accept = reason == REASON_NONE;
+
+      // FIGURES BEFORE
+      // Figures of an order are on its own side field, also for a cancel or replace.
+      record = '0;
+      if (reason == REASON_NONE || reason > REASON_UNKNOWN_INSTRUMENT) begin
+        record.position_before = worst_case(sell, net, open_buy, open_sell);
+        record.credit_before   = credit_used(head.account) [95:0];
+      end
+
+      // APPLY
+      if (accept && is_new) insert_order(head, tail, unit_notional, notional, free_index);
+      else if (accept && is_cancel) begin
+        entry.cancel_pending   = 1'b1;
+        st.orders[match_index] = entry;
+      end else if (accept && is_replace) begin
+        bit [127:0] quantity_old = reserve_quantity(entry);
+        bit [127:0] notional_old = reserve_notional(entry);
+        entry.replace_pending = 1'b1;
+        entry.requested.leaves = tail.quantity;
+        entry.requested.open_notional = notional[95:0];
+        st.orders[match_index] = entry;
+        move_exposure(entry.account, entry.instrument, entry.side, longint'(reserve_quantity(entry
+                      )) - longint'(quantity_old), notional_old, reserve_notional(entry));
+      end
+
+      // BUCKET WRITE-BACK
+      if (!framing && !bad_field) begin
+        bit take = accept && !is_cancel;
+        if (session_in_range) begin
+          st.session_bucket[session].bucket_level = 48'(session_level - (take ? ONE_TOKEN : '0));
+          st.session_bucket[session].bucket_time  = tod;
+        end
+        if (account_in_range) begin
+          account_state = account_state_of(head.account);
+          account_state.bucket_level = 48'(account_level - (take ? ONE_TOKEN : '0));
+          account_state.bucket_time = tod;
+          st.account_state[head.account] = account_state;
+        end
+      end
+
+      // FIGURES AFTER
+      if (reason == REASON_NONE || reason > REASON_UNKNOWN_INSTRUMENT) begin
+        position_values(head.account, head.instrument, net, open_buy, open_sell);
+        record.position_after = accept ? worst_case(sell, net, open_buy, open_sell) :
+            record.position_before;
+        record.credit_after = accept ? credit_used(head.account) [95:0] : record.credit_before;
+      end
+
+      // VERDICT AND AUDIT
+      st.reason_counter[reason[5:0]]++;
+      verdict.cycle = t0 + VERDICT_LATENCY;
+      verdict.accept = accept;
+      verdict.reason = reason;
+      verdict.session = head.session;
+      verdict.client_order_id = head.client_order_id;
+      verdict.sequence_number = sequence_number;
+      verdict.exact = exact;
+      verdict_q.push_back(verdict);
+      record.kind = AUDIT_VERDICT;
+      record.reason = reason;
+      record.event_type = head.order_type[3:0];
+      record.session = session;
+      record.account = head.account;
+      record.instrument = head.instrument;
+      record.client_order_id = head.client_order_id;
+      record.sequence_number = sequence_number;
+      record.epoch = epoch_at(config_read) [7:0];
+      record.timestamp = tod;
+      audit_q.push_back(record);
+      audit_exact_q.push_back(exact);
+
+      // INVARIANTS
+      if (accept && !is_cancel) begin
+        check_accepted_limits(head, tail, notional, sell, is_new, delta_quantity, delta_notional,
+                              account_row, instrument_row);
+      end
+      check_position_ledger(head.account, head.instrument);
+    endfunction
+
+    protected function void insert_order(order_beat0_t head, order_beat1_t tail,
+                                         bit [127:0] unit_notional, bit [127:0] notional,
+                                         int unsigned index);
+      order_entry_t entry = '0;
+      int unsigned  position_index;
+      entry.valid = 1'b1;
+      entry.session = head.session[SESSION_INDEX_WIDTH-1:0];
+      entry.client_order_id = head.client_order_id;
+      entry.account = head.account;
+      entry.instrument = head.instrument;
+      entry.side = head.side[0];
+      entry.live.price = tail.price;
+      entry.live.leaves = tail.quantity;
+      entry.live.unit_notional = unit_notional[63:0];
+      entry.live.open_notional = notional[95:0];
+      st.orders[index] = entry;
+      st.order_stale.delete(index);
+      st.order_invalid.delete(index);
+      st.mark_uncertain.delete(index);
+
+      if (!find_position(head.account, head.instrument, position_index)) begin
+        position_entry_t position = '0;
+        void'(free_position_way(position_set_of(head.account, head.instrument), position_index));
+        position.valid = 1'b1;
+        position.account = head.account;
+        position.instrument = head.instrument;
+        st.positions[position_index] = position;
+        st.position_stale.delete(position_index);
+        st.position_invalid.delete(position_index);
+      end
+      move_exposure(head.account, head.instrument, entry.side, longint'(tail.quantity), '0,
+                    notional);
+
+      // An order that arrived before a kill is still marked by the walk that follows.
+      if (covered(entry)) mark_entry(index);
+    endfunction
+
+    // REPORTS
+
+    protected function void do_report(longint unsigned cycle, bit [255:0] beat, bit tlast,
+                                      bit [63:0] tod);
+      report_beat_t fields = beat;
+      bit [SEQUENCE_WIDTH-1:0] sequence_number = st.report_sequence;
+      // Reports take the multiplier and epoch at the first phase-0 cycle after arrival, like
+      // orders.
+      longint unsigned config_read = config_cycle(cycle);
+      audit_record_t record = '0;
+      int unsigned index;
+      bit matched;
+
+      st.report_sequence++;
+      st.any_report = 1'b1;
+      st.last_report = cycle;
+      record.kind = AUDIT_REPORT;
+      record.event_type = fields.report_type[3:0];
+      record.request = fields.request[3:0];
+      record.session = fields.session[SESSION_INDEX_WIDTH-1:0];
+      record.account = fields.account;
+      record.instrument = fields.instrument;
+      record.client_order_id = fields.client_order_id;
+      record.sequence_number = sequence_number;
+      record.epoch = epoch_at(config_read) [7:0];
+      record.timestamp = tod;
+
+      if (!tlast || fields.kind != KIND_REPORT) record.reason = REASON_FRAMING;
+      else if (fields.report_type > REPORT_UNSOLICITED || fields.request > ORDER_REPLACE) begin
+        record.reason = REASON_BAD_FIELD;
+      end
+      if (record.reason != REASON_NONE) begin
+        st.malformed_counter++;
+        push_audit(record);
+        return;
+      end
+
+      // A session field of 32 or more names no entry.
+      matched = fields.session < SESSIONS &&
+          find_order(fields.session[SESSION_INDEX_WIDTH-1:0], fields.client_order_id, index);
+      if (matched) begin
+        matched = st.orders[index].account == fields.account &&
+            st.orders[index].instrument == fields.instrument;
+      end
+      if (!matched) begin
+        st.unknown_counter++;
+        record.reason = REASON_UNKNOWN_ORDER;
+        push_audit(record);
+        return;
+      end
+
+      st.report_counter[fields.report_type[2:0]]++;
+      apply_report(fields, index, config_read, record);
+      push_audit(record);
+      check_position_ledger(fields.account, fields.instrument);
+    endfunction
+
+    protected function void push_audit(audit_record_t record);
+      audit_q.push_back(record);
+      audit_exact_q.push_back(1'b1);
+    endfunction
+
+    protected function void apply_report(report_beat_t fields, int unsigned index,
+                                         longint unsigned config_read, inout audit_record_t record);
+      order_entry_t entry = st.orders[index];
+      instrument_row_t instrument_row = instrument_at(entry.instrument, config_read);
+      bit [127:0] multiplier = {104'b0, instrument_row.multiplier};
+      bit [127:0] quantity_old = reserve_quantity(entry);
+      bit [127:0] notional_old = reserve_notional(entry);
+      bit [127:0] quantity_new, notional_new;
+      bit close = 1'b0;
+      bit rewalk = 1'b0;
+      longint net;
+      longint unsigned open_buy, open_sell;
+
+      position_values(entry.account, entry.instrument, net, open_buy, open_sell);
+      record.position_before = worst_case(entry.side, net, open_buy, open_sell);
+      record.credit_before   = credit_used(entry.account) [95:0];
+
+      case (fields.report_type)
+        REPORT_ACK, REPORT_REJECT: begin
+          if (fields.request == ORDER_REPLACE) begin
+            // The requested terms are left in the row, unused once the replace is answered.
+            set_live_terms(entry, fields.price, fields.quantity, multiplier);
+            entry.replace_pending = 1'b0;
+            close = fields.quantity == '0;
+          end else if (fields.request == ORDER_NEW) begin
+            if (fields.report_type == REPORT_ACK) entry.acknowledged = 1'b1;
+            else close = 1'b1;
+          end else if (fields.report_type == REPORT_REJECT) begin
+            entry.cancel_pending = 1'b0;
+            if (entry.cancel_requested) begin
+              entry.cancel_requested = 1'b0;
+              st.mark_uncertain.delete(index);
+              rewalk = kill_set_anywhere();
+            end
+          end
+        end
+        REPORT_PARTIAL_FILL, REPORT_FULL_FILL: begin
+          apply_fill(entry, fields, multiplier);
+          close = entry.live.leaves == '0 && !entry.replace_pending;
+        end
+        default: close = 1'b1;
+      endcase
+
+      // EXPOSURE CHANGE
+      quantity_new = close ? '0 : reserve_quantity(entry);
+      notional_new = close ? '0 : reserve_notional(entry);
+      if (close) begin
+        excuse_cancels(entry);
+        st.orders.delete(index);
+        st.order_stale[index] = 1'b1;
+        st.mark_uncertain.delete(index);
+      end else begin
+        st.orders[index] = entry;
+      end
+      move_exposure(entry.account, entry.instrument, entry.side,
+                    longint'(quantity_new) - longint'(quantity_old), notional_old, notional_new);
+      if (rewalk) walker_scan();
+
+      position_values(entry.account, entry.instrument, net, open_buy, open_sell);
+      record.position_after = worst_case(entry.side, net, open_buy, open_sell);
+      record.credit_after   = credit_used(entry.account) [95:0];
+    endfunction
+
+    protected function void set_live_terms(inout order_entry_t entry, bit [PRICE_WIDTH-1:0] price,
+                                           bit [31:0] quantity, bit [127:0] multiplier);
+      bit [127:0] unit_notional = magnitude(price) * multiplier;
+      entry.live.price = price;
+      entry.live.leaves = quantity;
+      entry.live.unit_notional = unit_notional[63:0];
+      entry.live.open_notional = 96'({96'b0, quantity} * unit_notional);
+    endfunction
+
+    protected function void apply_fill(inout order_entry_t entry, report_beat_t fields,
+                                       bit [127:0] multiplier);
+      bit [127:0] fill = {96'b0, fields.quantity};
+      bit [127:0] leaves = {96'b0, entry.live.leaves};
+      account_state_t state = account_state_of(entry.account);
+      int unsigned position_index;
+      bit [127:0] executed;
+      bit [31:0] position_key = {entry.account, entry.instrument};
+
+      // position and executed notional
+      if (find_position(entry.account, entry.instrument, position_index)) begin
+        position_entry_t position = st.positions[position_index];
+        longint net = longint'($signed(position.net));
+        net = entry.side ? net - longint'(fill) : net + longint'(fill);
+        position.net = net[47:0];
+        st.positions[position_index] = position;
+      end else begin
+        count_error("fill without a position entry");
+      end
+      if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
+      st.fill_net[position_key] += entry.side ? -longint'(fill) : longint'(fill);
+      executed = {32'b0, state.executed_notional} + fill * magnitude(fields.price) * multiplier;
+      state.executed_notional = saturate_notional(executed) [95:0];
+      st.account_state[entry.account] = state;
+
+      // live terms
+      if (fill > leaves) st.overfill_counter++;
+      if (fill >= leaves) begin
+        entry.live.leaves = '0;
+        entry.live.open_notional = '0;
+      end else begin
+        entry.live.leaves = entry.live.leaves - fields.quantity;
+        entry.live.open_notional =
+            96'({32'b0, entry.live.open_notional} - fill * {64'b0, entry.live.unit_notional});
+      end
+    endfunction
+
+    // REFERENCE PRICES
+
+    protected function void do_ref_price(longint unsigned cycle, bit [127:0] beat, bit [63:0] tod);
+      ref_beat_t fields = beat;
+      feed_update_t update;
+      if (fields.kind != KIND_REF_PRICE || fields.instrument >= INSTRUMENTS) return;
+      update.cycle = cycle;
+      update.instrument = fields.instrument;
+      update.row.valid = !fields.flags[REF_FLAG_CLEAR];
+      update.row.price = fields.price;
+      update.row.stamp = tod;
+      st.feed_pending.push_back(update);
+    endfunction
+
+    // KILL AND WALKER
+
+    protected function bit pin_high_now();
+      return st.pin_rise_seen && !(st.pin_fall_seen && st.pin_fall >= st.pin_rise);
+    endfunction
+
+    protected function bit pin_sync_high(longint unsigned cycle);
+      // The pin counts as high from a rise until a fall is reported.
+      if (!st.pin_rise_seen || cycle < st.pin_rise + KILL_PIN_DELAY) return 1'b0;
+      if (st.pin_fall_seen && st.pin_fall >= st.pin_rise && cycle >= st.pin_fall + KILL_PIN_DELAY)
+      begin
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    protected function void do_pin_rise(longint unsigned cycle);
+      timed_change_t change;
+      st.pin_rise_seen = 1'b1;
+      st.pin_rise = cycle;
+      change.effective = cycle + KILL_PIN_DELAY;
+      change.kind = CHANGE_GLOBAL;
+      change.index = 0;
+      change.value = 32'd1;
+      st.changes.push_back(change);
+      announce_global(1'b1);
+    endfunction
+
+    protected function void do_pin_fall(longint unsigned cycle);
+      st.pin_fall_seen = 1'b1;
+      st.pin_fall = cycle;
+    endfunction
+
+    protected function void push_change(longint unsigned effective, change_kind_e kind,
+                                        int unsigned index, bit [31:0] value);
+      timed_change_t change;
+      change.effective = effective;
+      change.kind = kind;
+      change.index = index;
+      change.value = value;
+      st.changes.push_back(change);
+    endfunction
+
+    protected function void announce_global(bit value);
+      bit old = st.walk_global;
+      st.walk_global = value;
+      walker_edge(old, value);
+    endfunction
+
+    protected function void announce_session(int unsigned session, bit value);
+      bit old = st.walk_session[session];
+      st.walk_session[session] = value;
+      walker_edge(old, value);
+    endfunction
+
+    protected function void announce_account(int unsigned account, bit value);
+      bit old = st.walk_account.exists(account);
+      if (value) st.walk_account[account] = 1'b1;
+      else st.walk_account.delete(account);
+      walker_edge(old, value);
+    endfunction
+
+    protected function void walker_edge(bit old, bit value);
+      if (!old && value) begin
+        st.any_kill = 1'b1;
+        walker_scan();
+      end else if (old && !value) begin
+        walker_clear();
+      end
+    endfunction
+
+    protected function bit covered(order_entry_t entry);
+      return st.walk_global || st.walk_session[entry.session] ||
+          st.walk_account.exists(entry.account);
+    endfunction
+
+    // The walker's marks are taken at once, since their timing is free and only their set is
+    // checked.
+    protected function void walker_scan();
+      foreach (st.orders[index]) begin
+        if (!covered(st.orders[index])) continue;
+        if (!st.orders[index].cancel_requested) begin
+          mark_entry(index);
+        end else if (st.mark_uncertain.exists(index)) begin
+          cancel_key_t key = {st.orders[index].session, st.orders[index].client_order_id};
+          if (cancel_set.exists(key)) begin
+            cancel_set[key].allowed++;
+            if (cancel_set[key].required < 1) cancel_set[key].required = 1;
+          end
+          st.mark_uncertain.delete(index);
+        end
+      end
+    endfunction
+
+    protected function void mark_entry(int unsigned index);
+      order_entry_t entry = st.orders[index];
+      cancel_key_t  key = {entry.session, entry.client_order_id};
+      gate_cancel_t expected;
+      entry.cancel_requested = 1'b1;
+      entry.cancel_pending = 1'b1;
+      st.orders[index] = entry;
+      st.walker_counter++;
+
+      if (cancel_set.exists(key)) begin
+        expected = cancel_set[key];
+      end else begin
+        expected.allowed  = 0;
+        expected.required = 0;
+      end
+      expected.beat0 = '0;
+      expected.beat0[7:0] = KIND_ORDER;
+      expected.beat0[15:8] = ORDER_CANCEL;
+      expected.beat0[23:16] = {7'b0, entry.side};
+      expected.beat0[31:24] = {3'b0, entry.session};
+      expected.beat0[47:32] = entry.account;
+      expected.beat0[63:48] = entry.instrument;
+      expected.beat0[127:64] = entry.client_order_id;
+      expected.audit = '0;
+      expected.audit.kind = AUDIT_CANCEL;
+      expected.audit.event_type = 4'd1;
+      expected.audit.session = entry.session;
+      expected.audit.account = entry.account;
+      expected.audit.instrument = entry.instrument;
+      expected.audit.client_order_id = entry.client_order_id;
+      expected.audit.epoch = st.epoch[7:0];
+      expected.allowed++;
+      expected.required = seen_count(key) + 1;
+      cancel_set[key]   = expected;
+    endfunction
+
+    // Entries of a cleared scope may or may not have been marked yet.
+    protected function void walker_clear();
+      foreach (st.orders[index]) begin
+        order_entry_t entry = st.orders[index];
+        cancel_key_t  key = {entry.session, entry.client_order_id};
+        if (!entry.cancel_requested || covered(entry) || !cancel_set.exists(key)) continue;
+        if (seen_count(key) >= cancel_set[key].allowed) continue;
+        st.mark_uncertain[index] = 1'b1;
+        cancel_set[key].required = seen_count(key);
+      end
+    endfunction
+
+    protected function void excuse_cancels(order_entry_t entry);
+      cancel_key_t key = {entry.session, entry.client_order_id};
+      if (!cancel_set.exists(key)) return;
+      if (cancel_set[key].required > seen_count(key)) cancel_set[key].required = seen_count(key);
+    endfunction
+
+    // REGISTER WRITES
+
+    protected function bit [1:0] do_write(longint unsigned cycle, bit [11:0] address,
+                                          bit [31:0] data);
+      bit [11:0] word = {address[11:2], 2'b00};
+      last_write_exact = 1'b1;
+      st.register_write[word] = cycle;
+
+      if (word == REG_CONTROL) begin
+        st.control_enable = data[CONTROL_ENABLE];
+        // The enable bit reaches orders like a kill bit (t0 >= tw + 1).
+        push_change(cycle + KILL_WRITE_DELAY, CHANGE_ENABLE, 0, data);
+      end else if (word == REG_COMMIT) begin
+        if (data[0]) return commit_request(cycle);
+      end else if (word == REG_KILL_GLOBAL) begin
+        bit value = data[0] || pin_sync_high(cycle + KILL_WRITE_DELAY);
+        push_change(cycle + KILL_WRITE_DELAY, CHANGE_GLOBAL, 0, {31'b0, value});
+        announce_global(value);
+      end else if (word == REG_KILL_SESSION) begin
+        push_change(cycle + KILL_WRITE_DELAY, CHANGE_SESSION, 0, data);
+        for (int unsigned session = 0; session < SESSIONS; session++) begin
+          announce_session(session, data[session]);
+        end
+      end else if (word == REG_KILL_ACCOUNT_INDEX) begin
+        st.kill_account_index = data;
+      end else if (word == REG_KILL_ACCOUNT) begin
+        if (st.kill_account_index < ACCOUNTS) begin
+          push_change(cycle + KILL_WRITE_DELAY, CHANGE_ACCOUNT, st.kill_account_index, data);
+          announce_account(st.kill_account_index, data[0]);
+        end else begin
+          // An index past the account count selects nothing.
+          last_write_exact = 1'b0;
+        end
+      end else if (word == REG_REF_MAX_AGE_LO) begin
+        st.shadow_max_age[31:0] = data;
+      end else if (word == REG_REF_MAX_AGE_HI) begin
+        st.shadow_max_age[63:32] = data;
+      end else if (word == REG_TABLE_SELECT) begin
+        st.table_select = data;
+      end else if (word == REG_TABLE_ROW) begin
+        st.table_row = data;
+      end else if (word == REG_TABLE_COMMAND) begin
+        return table_command(cycle, data);
+      end else if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) begin
+        int unsigned index = (word - REG_TABLE_DATA) / 4;
+        st.table_data[index] = data;
+        st.table_data_exact[index] = 1'b1;
+      end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
+                   SESSION_CONFIG_STRIDE) begin
+        int unsigned session = (word - REG_SESSION_CONFIG) / SESSION_CONFIG_STRIDE;
+        int unsigned offset = (word - REG_SESSION_CONFIG) % SESSION_CONFIG_STRIDE;
+        if (offset == SESSION_CONFIG_ENABLE) st.shadow_session[session].enabled = data[0];
+        else if (offset == SESSION_CONFIG_RATE) st.shadow_session[session].rate = data;
+        else if (offset == SESSION_CONFIG_BURST) st.shadow_session[session].burst = data[15:0];
+      end
+      return RESP_OKAY;
+    endfunction
+
+    // The bank and shadow copies are taken when the COMMIT is accepted, and later writes belong to
+    // the next epoch.
+    protected function erd_model_commit make_commit(longint unsigned cycle);
+      erd_model_commit commit = new();
+      commit.accepted = cycle;
+      commit.boundary = config_cycle(cycle);
+      commit.bank = st.open_bank;
+      commit.session = st.shadow_session;
+      commit.max_age = st.shadow_max_age;
+      return commit;
+    endfunction
+
+    protected function bit [1:0] commit_request(longint unsigned cycle);
+      drain_e drain = drain_state(cycle);
+      if (!st.init_done || drain == DRAIN_BUSY) begin
+        st.table_error_exact = 1'b0;
+        return RESP_SLVERR;
+      end
+      // Between the drain's certain end and its bound the model assumes it has finished.
+      if (drain == DRAIN_UNKNOWN) last_write_exact = 1'b0;
+      if (!replaying && cp_valid && cycle < cp_max_config) rollback(cycle, make_commit(cycle));
+      for (int i = 0; i < st.foreknown.size(); i++) begin
+        if (st.foreknown[i].accepted == cycle) begin
+          st.foreknown.delete(i);
+          break;
+        end
+      end
+      st.register_write[REG_COMMIT] = cycle;
+      st.pending.push_back(make_commit(cycle));
+      st.open_bank.delete();
+      st.commit_seen = 1'b1;
+      st.last_commit_accepted = cycle;
+      st.last_commit_boundary = config_cycle(cycle);
+      return RESP_OKAY;
+    endfunction
+
+    // TABLE COMMANDS
+
+    protected function row_image_t table_data_image();
+      row_image_t image;
+      foreach (st.table_data[i]) image[32*i+:32] = st.table_data[i];
+      return image;
+    endfunction
+
+    protected function bit [1:0] table_command(longint unsigned cycle, bit [31:0] command);
+      int unsigned table_id = st.table_select;
+      int unsigned row = st.table_row[TABLE_ROW_WAY-1:0];
+      int unsigned way = st.table_row[TABLE_ROW_WAY+:WAY_WIDTH];
+      bit refused = 1'b0;
+      bit defined = 1'b1;
+
+      st.any_table_command  = 1'b1;
+      st.last_table_command = cycle;
+      if (command != COMMAND_READ && command != COMMAND_WRITE && command != COMMAND_STAGE) begin
+        refused = 1'b1;
+        defined = 1'b0;
+      end else if (!st.init_done) begin
+        refused = 1'b1;
+      end else if (st.table_select >= TABLE_COUNT) begin
+        refused = 1'b1;
+        defined = 1'b0;
+      end else if (row >= table_depth(table_id)) begin
+        refused = 1'b1;
+      end else if (command == COMMAND_READ) begin
+        table_read(cycle, table_id, row, way);
+      end else if (command == COMMAND_WRITE) begin
+        refused = !table_write(cycle, table_id, row, way);
+      end else if (table_id >= TABLE_OPEN_ORDER) begin
+        // Staging is for configuration tables only.
+        refused = 1'b1;
+        defined = 1'b0;
+      end else begin
+        refused = !table_stage(table_id, row);
+      end
+      // Undefined commands and table ids are refused. TABLE_STATUS.error follows table commands
+      // only.
+      if (!defined) last_write_exact = 1'b0;
+      st.table_error = refused;
+      st.table_error_exact = defined;
+      return refused ? RESP_SLVERR : RESP_OKAY;
+    endfunction
+
+    protected function void table_read(longint unsigned cycle, int unsigned table_id,
+                                       int unsigned row, int unsigned way);
+      row_image_t image = '0;
+      bit exact = 1'b1;
+      bank_key_t key = key_of(table_id, row);
+      int unsigned slot = row * WAYS + way;
+      longint unsigned written;
+
+      if (table_id <= TABLE_REF_PRICE) begin
+        bit found = 1'b0;
+        if (st.open_bank.exists(key)) begin
+          image = st.open_bank[key];
+          found = 1'b1;
+        end
+        for (int i = st.foreknown.size() - 1; i >= 0 && !found; i--) begin
+          if (st.foreknown[i].bank.exists(key)) begin
+            image = st.foreknown[i].bank[key];
+            found = 1'b1;
+          end
+        end
+        for (int i = st.pending.size() - 1; i >= 0 && !found; i--) begin
+          if (st.pending[i].bank.exists(key)) begin
+            image = st.pending[i].bank[key];
+            found = 1'b1;
+          end
+        end
+        if (!found && table_id == TABLE_REF_PRICE) begin
+          bit from_feed;
+          ref_row_t reference_row = ref_at(row[15:0], cycle, cycle, from_feed);
+          image = '0;
+          image[REF_ROW_BITS-1:0] = reference_row;
+          // A cleared feed row has valid 0, and what the gate keeps in its other fields is open.
+          if (from_feed && !reference_row.valid) exact = 1'b0;
+        end else if (!found) begin
+          image = config_row(key, cycle, written);
+        end
+      end else if (table_id == TABLE_OPEN_ORDER) begin
+        if (st.orders.exists(slot)) image[ORDER_ENTRY_BITS-1:0] = st.orders[slot];
+        else if (st.order_invalid.exists(slot)) image = st.order_invalid[slot];
+        else if (st.order_stale.exists(slot)) exact = 1'b0;
+        // Walker marks land at a free time, so a marked entry may not be marked yet.
+        if (st.orders.exists(
+                slot
+            ) && st.orders[slot].cancel_requested && (covered(
+                st.orders[slot]
+            ) || st.mark_uncertain.exists(
+                slot
+            ))) begin
+          exact = 1'b0;
+        end
+      end else if (table_id == TABLE_POSITION) begin
+        if (st.positions.exists(slot)) image[POSITION_ENTRY_BITS-1:0] = st.positions[slot];
+        else if (st.position_invalid.exists(slot)) image = st.position_invalid[slot];
+        else if (st.position_stale.exists(slot)) exact = 1'b0;
+      end else begin
+        image[ACCOUNT_STATE_BITS-1:0] = account_state_of(row[15:0]);
+      end
+
+      // A state access takes a free report slot, so traffic around it leaves its place open.
+      if (table_id >= TABLE_OPEN_ORDER && traffic_near(cycle)) exact = 1'b0;
+      image &= row_mask(row_bits(table_id));
+      foreach (st.table_data[i]) begin
+        st.table_data[i] = image[32*i+:32];
+        st.table_data_exact[i] = exact;
+      end
+    endfunction
+
+    protected function bit table_write(longint unsigned cycle, int unsigned table_id,
+                                       int unsigned row, int unsigned way);
+      row_image_t  image = table_data_image() & row_mask(row_bits(table_id));
+      bank_key_t   key = key_of(table_id, row);
+      int unsigned slot = row * WAYS + way;
+
+      // Permission follows the CONTROL register itself, not the copy orders see.
+      if (st.control_enable) return 1'b0;
+      if (table_id <= TABLE_REF_PRICE) begin
+        drain_e drain = drain_state(cycle);
+        if (drain == DRAIN_BUSY) return 1'b0;
+        if (drain == DRAIN_UNKNOWN) last_write_exact = 1'b0;
+        // The drain has finished, so the written row replaces what the active bank held.
+        st.config_table[key] = image;
+        st.config_time[key]  = cycle;
+        st.active_bank.delete(key);
+        return 1'b1;
+      end
+
+      // State rows written directly break the ledger, so the position invariant stops here.
+      st.ledger_suspended = 1'b1;
+      if (table_id == TABLE_OPEN_ORDER) begin
+        order_entry_t entry = image[ORDER_ENTRY_BITS-1:0];
+        st.order_stale.delete(slot);
+        st.mark_uncertain.delete(slot);
+        if (entry.valid) begin
+          st.orders[slot] = entry;
+          st.order_invalid.delete(slot);
+        end else begin
+          st.orders.delete(slot);
+          st.order_invalid[slot] = image;
+        end
+      end else if (table_id == TABLE_POSITION) begin
+        position_entry_t position = image[POSITION_ENTRY_BITS-1:0];
+        st.position_stale.delete(slot);
+        if (position.valid) begin
+          st.positions[slot] = position;
+          st.position_invalid.delete(slot);
+        end else begin
+          st.positions.delete(slot);
+          st.position_invalid[slot] = image;
+        end
+      end else begin
+        st.account_state[row] = image[ACCOUNT_STATE_BITS-1:0];
+      end
+      return 1'b1;
+    endfunction
+
+    protected function bit table_stage(int unsigned table_id, int unsigned row);
+      bank_key_t key = key_of(table_id, row);
+      if (!st.open_bank.exists(key) && st.open_bank.size() >= STAGING_ROWS) return 1'b0;
+      st.open_bank[key] = table_data_image() & row_mask(row_bits(table_id));
+      return 1'b1;
+    endfunction
+
+    // REGISTER READS
+
+    protected function bit traffic_near(longint unsigned cycle);
+      if (cp_valid) return 1'b1;
+      if (st.any_order && cycle < st.last_order + COUNTER_SETTLE) return 1'b1;
+      if (st.any_report && cycle < st.last_report + COUNTER_SETTLE) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    protected function bit written_recently(bit [11:0] word, longint unsigned cycle,
+                                            longint unsigned settle);
+      return st.register_write.exists(word) && cycle < st.register_write[word] + settle;
+    endfunction
+
+    protected function bit kill_settled(longint unsigned cycle);
+      if (st.changes.size() > 0) begin
+        foreach (st.changes[i]) if (st.changes[i].kind != CHANGE_ENABLE) return 1'b0;
+      end
+      if (st.kill_change_seen && cycle <= st.last_kill_effective) return 1'b0;
+      if (st.pin_rise_seen && cycle <= st.pin_rise + KILL_PIN_DELAY + 1) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    protected function void do_read(longint unsigned cycle, bit [11:0] address,
+                                    output bit [31:0] data, output bit exact);
+      bit [11:0] word = {address[11:2], 2'b00};
+      data  = '0;
+      exact = 1'b1;
+
+      if (word == REG_ID) begin
+        data = GATE_ID;
+      end else if (word == REG_CONTROL) begin
+        data[CONTROL_ENABLE] = st.control_enable;
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word == REG_STATUS) begin
+        drain_e drain = drain_state(cycle);
+        data[STATUS_INIT_DONE] = st.init_done;
+        data[STATUS_DRAINING] = drain == DRAIN_BUSY;
+        data[STATUS_WALKING] = 1'b0;
+        // Bit 3 is the index of the open bank, which swaps at every commit boundary.
+        data[STATUS_OPEN_BANK] = st.open_bank_index;
+        exact = st.init_done && drain != DRAIN_UNKNOWN && !st.any_kill && !commit_near(cycle);
+      end else if (word == REG_EPOCH) begin
+        data  = st.epoch;
+        exact = !commit_near(cycle);
+      end else if (word == REG_KILL_GLOBAL) begin
+        data[0] = st.kill_global;
+        exact   = kill_settled(cycle);
+      end else if (word == REG_KILL_SESSION) begin
+        data  = st.kill_session;
+        exact = kill_settled(cycle);
+      end else if (word == REG_KILL_ACCOUNT_INDEX) begin
+        data = st.kill_account_index;
+        exact = st.kill_account_index < ACCOUNTS && !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word == REG_KILL_ACCOUNT) begin
+        data[0] = st.kill_account.exists(st.kill_account_index);
+        exact = kill_settled(cycle) && st.kill_account_index < ACCOUNTS &&
+            !written_recently(REG_KILL_ACCOUNT_INDEX, cycle, REGISTER_SETTLE);
+      end else if (word == REG_REF_MAX_AGE_LO) begin
+        data  = st.shadow_max_age[31:0];
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word == REG_REF_MAX_AGE_HI) begin
+        data  = st.shadow_max_age[63:32];
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word == REG_TABLE_SELECT) begin
+        data  = st.table_select;
+        exact = st.table_select < 8 && !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word == REG_TABLE_ROW) begin
+        data  = st.table_row;
+        exact = st.table_row < 32'h0400_0000 && !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word == REG_TABLE_STATUS) begin
+        data[TABLE_STATUS_ERROR] = st.table_error;
+        exact = st.table_error_exact &&
+            !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
+      end else if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) begin
+        int unsigned index = (word - REG_TABLE_DATA) / 4;
+        data = st.table_data[index];
+        exact = st.table_data_exact[index] &&
+            !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
+      end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
+                   SESSION_CONFIG_STRIDE) begin
+        int unsigned session = (word - REG_SESSION_CONFIG) / SESSION_CONFIG_STRIDE;
+        int unsigned offset = (word - REG_SESSION_CONFIG) % SESSION_CONFIG_STRIDE;
+        if (offset == SESSION_CONFIG_ENABLE) data[0] = st.shadow_session[session].enabled;
+        else if (offset == SESSION_CONFIG_RATE) data = st.shadow_session[session].rate;
+        else if (offset == SESSION_CONFIG_BURST) data[15:0] = st.shadow_session[session].burst;
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
+      end else if (word >= REG_REASON_COUNT && word < REG_REASON_COUNT + 4 * REASON_COUNTERS) begin
+        data  = st.reason_counter[(word-REG_REASON_COUNT)/4];
+        exact = !traffic_near(cycle);
+      end else if (word >= REG_REPORT_COUNT && word < REG_UNKNOWN_REPORTS) begin
+        data  = st.report_counter[(word-REG_REPORT_COUNT)/4];
+        exact = !traffic_near(cycle);
+      end else if (word == REG_UNKNOWN_REPORTS) begin
+        data  = st.unknown_counter;
+        exact = !traffic_near(cycle);
+      end else if (word == REG_OVERFILLS) begin
+        data  = st.overfill_counter;
+        exact = !traffic_near(cycle);
+      end else if (word == REG_AUDIT_DROPS) begin
+        // Drops depend on the audit sink, which the model does not see.
+        exact = 1'b0;
+      end else if (word == REG_WALKER_CANCELS) begin
+        data  = st.walker_counter;
+        exact = !st.any_kill;
+      end else if (word == REG_MALFORMED_REPORTS) begin
+        data  = st.malformed_counter;
+        exact = !traffic_near(cycle);
+      end
+    endfunction
+
+    protected function bit commit_near(longint unsigned cycle);
+      if (st.pending.size() > 0) return 1'b1;
+      return st.commit_seen && cycle < st.last_commit_boundary + REGISTER_SETTLE;
+    endfunction
+
+    // INVARIANTS
+
+    // Recomputes one position and one account from the open entries and the fill ledger.
+    protected function void check_position_ledger(bit [15:0] account, bit [15:0] instrument);
+      longint unsigned open_buy = 0;
+      longint unsigned open_sell = 0;
+      bit [127:0] open_notional = '0;
+      longint net_expected;
+      longint net;
+      longint unsigned table_buy, table_sell;
+      bit [95:0] table_open, table_executed;
+      bit [31:0] position_key = {account, instrument};
+
+      if (st.ledger_suspended || account >= ACCOUNTS) return;
+      foreach (st.orders[index]) begin
+        order_entry_t entry = st.orders[index];
+        if (entry.account != account) continue;
+        open_notional += reserve_notional(entry);
+        if (entry.instrument != instrument) continue;
+        if (entry.side) open_sell += longint'(reserve_quantity(entry));
+        else open_buy += longint'(reserve_quantity(entry));
+      end
+      net_expected = st.fill_net.exists(position_key) ? st.fill_net[position_key] : 0;
+      if (!get_position(account, instrument, net, table_buy, table_sell)) begin
+        net = 0;
+        table_buy = 0;
+        table_sell = 0;
+        if (net_expected != 0 || open_buy != 0 || open_sell != 0) begin
+          count_error($sformatf(
+                      "position %0d/%0d missing, expected net %0d buy %0d sell %0d",
+                      account,
+                      instrument,
+                      net_expected,
+                      open_buy,
+                      open_sell
+                      ));
+        end
+      end else if (net != net_expected || table_buy != open_buy || table_sell != open_sell) begin
+        count_error($sformatf(
+                    "position %0d/%0d is net %0d buy %0d sell %0d, entries give %0d %0d %0d",
+                    account,
+                    instrument,
+                    net,
+                    table_buy,
+                    table_sell,
+                    net_expected,
+                    open_buy,
+                    open_sell
+                    ));
+      end
+      get_account(account, table_open, table_executed);
+      if ({32'b0, table_open} != open_notional) begin
+        count_error(
+            $sformatf(
+            "account %0d open notional %0d, entries give %0d", account, table_open, open_notional));
+      end
+    endfunction
+
+    // Re-checks an accepted new order or replace against the limits, on the state after it.
+    protected function void check_accepted_limits(
+        order_beat0_t head, order_beat1_t tail, bit [127:0] notional, bit sell, bit is_new,
+        bit [127:0] delta_quantity, bit [127:0] delta_notional, account_row_t account_row,
+        instrument_row_t instrument_row);
+      longint net;
+      longint unsigned open_buy, open_sell;
+      int unsigned index;
+      bit exposure_sell = sell;
+      bit [127:0] credit = credit_used(head.account);
+      account_state_t state = account_state_of(head.account);
+      bit [127:0] credit_sum = {32'b0, state.open_notional} + {32'b0, state.executed_notional};
+
+      if (!is_new && find_order(head.session[4:0], head.client_order_id, index)) begin
+        exposure_sell = st.orders[index].side;
+      end
+      position_values(head.account, head.instrument, net, open_buy, open_sell);
+      if (!st.enable_in_force || st.kill_global || st.kill_session[head.session[4:0]] ||
+          st.kill_account.exists(
+              head.account
+          )) begin
+        count_error("accepted an order while disabled or killed");
+      end
+      if (tail.quantity == '0 || tail.quantity > account_row.max_quantity ||
+          notional > {64'b0, account_row.max_notional}) begin
+        count_error("accepted an order above its quantity or notional limit");
+      end
+      if (is_new || delta_quantity != '0) begin
+        if (!exposure_sell && net + longint'(open_buy) > longint'(account_row.long_limit)) begin
+          count_error("accepted an order past the long limit");
+        end
+        if (exposure_sell && longint'(open_sell) - net > longint'(account_row.short_limit)) begin
+          count_error("accepted an order past the short limit");
+        end
+        if (exposure_sell && instrument_row.short_sell_restricted[account_row.account_class] &&
+            longint'(open_sell) - net > 0) begin
+          count_error("accepted a restricted short sale");
+        end
+      end
+      if ((is_new || delta_notional != '0) &&
+          (credit_sum >= NOTIONAL_RANGE || credit > {32'b0, account_row.credit_limit})) begin
+        count_error("accepted an order past the credit limit");
+      end
+    endfunction
+  endclass
+
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on WIDTHEXPAND */
+
+endpackage

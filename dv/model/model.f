@@ -1,0 +1,2 @@
+rtl/erd_pkg.sv
+dv/model/erd_model_pkg.sv
