@@ -527,6 +527,10 @@ exposure before the exchange answers, and a second replace is refused until it d
    * - replace
      - sets replace pending and the requested terms (new quantity and its N)
 
+A client must not reuse a client order id within its session while the exchange may still report on
+the earlier order with that id. Reports carry nothing that tells two such orders apart, so a late
+report of the earlier order would be applied to the later one.
+
 A report applies only when an entry with its session and client order id exists and has the same
 account and instrument. Otherwise it changes no state and is counted as unknown.
 
@@ -560,8 +564,8 @@ account and instrument. Otherwise it changes no state and is counted as unknown.
      - live terms become the carried ones, replace pending clears; a live quantity of 0 closes
    * - exchange reject
      - cancel
-     - cancel pending clears; if cancel requested was set it clears too, and the walker starts
-       another lap while any kill is set
+     - cancel pending and cancel requested clear, and the walker starts another lap while any kill
+       is set
 
 A fill of f at price p moves net by +f for a buy and -f for a sell, adds f x \|p\| x multiplier to the
 account's executed notional (saturating at 2^96 - 1) and reduces live leaves by min(f, leaves), with
@@ -613,7 +617,8 @@ Every order arriving four or more cycles after a kill is therefore rejected.
 
 A new kill (a bit going from 0 to 1) starts the cancel-all walker. It visits every open-order set in
 turn in windows with an idle report slot. A visit marks at most one valid entry of a killed scope whose
-cancel requested flag is 0, sets its cancel requested and cancel pending flags, sends a gate cancel
+cancel requested and cancel pending flags are both 0 (an entry with a client cancel in flight is left
+to that cancel), sets its cancel requested and cancel pending flags, sends a gate cancel
 on egress and an audit record, and the walker stays on that set until a visit marks nothing. A walk
 ends after one full lap that began once every order that arrived before the newest kill has applied.
 A kill during a walk extends the walk, so no open order of a killed scope is missed. STATUS.walking is
@@ -962,9 +967,9 @@ and the next record written has the gap flag set. The gate never waits for the a
    * - 151:120
      - sequence number of the order, report or gate cancel
    * - 159:152
-     - low 8 bits of the epoch in force
+     - low 8 bits of the epoch in force at the event's first phase-0 cycle after arrival
    * - 223:160
-     - timestamp: tod at arrival (gate cancel: tod when the entry was marked)
+     - timestamp: tod at arrival (gate cancel: tod in the cycle its visit took the report slot)
    * - 271:224
      - worst-case position before, signed
    * - 319:272

@@ -69,8 +69,7 @@ module erd_ingress
     output lane_t                         ingress_all_report_w1,
     output lane_t                         ingress_all_report_w2,
     output lane_t                         ingress_all_report_w3,
-    output lane_t                         ingress_all_report_w4,
-    output lane_t                         ingress_all_report_w5
+    output lane_t                         ingress_all_report_w4
 );
 
   localparam logic [PHASE_WIDTH-1:0] FIRST_PHASE = '0;
@@ -399,13 +398,11 @@ module erd_ingress
       ingress_all_report_w2 <= LANE_IDLE;
       ingress_all_report_w3 <= LANE_IDLE;
       ingress_all_report_w4 <= LANE_IDLE;
-      ingress_all_report_w5 <= LANE_IDLE;
     end else if (window_end) begin
       ingress_all_report_w1 <= report_w1_d;
       ingress_all_report_w2 <= ingress_all_report_w1;
       ingress_all_report_w3 <= ingress_all_report_w2;
       ingress_all_report_w4 <= ingress_all_report_w3;
-      ingress_all_report_w5 <= ingress_all_report_w4;
     end
   end
 

@@ -69,6 +69,7 @@ module erd_order_apply
       && bypass_row.session == apply_event.session[SESSION_INDEX_WIDTH-1:0]
       && bypass_row.client_order_id == apply_event.client_order_id;
   assign bypass_markable = bypass_valid && bypass_row.valid && !bypass_row.cancel_requested
+      && !bypass_row.cancel_pending
       && bypass_killed;
 
   always_comb begin

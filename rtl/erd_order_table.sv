@@ -282,7 +282,9 @@ module erd_order_table
   // Store-to-load forwarding as in High-Performance Superscalar CPU: Microarchitecture Analysis and
   // Design, section 8.3: each way takes the youngest older write not yet in the array.
   // A report-lane event still in a1 is included because its image is final. An order in a1 is left
-  // to the a0 bypass, which is enough because an order never clears a key match or a mark candidate.
+  // to the a0 bypass, which is enough because an order never clears a key match. It can clear a mark
+  // candidate (a client cancel sets cancel pending), so a visit reduction takes an accepted order's
+  // image from its a1 decision.
   logic reduce_b;
   logic reduce_report;
   logic [OPEN_SET_WIDTH-1:0] reduce_set;
@@ -306,8 +308,9 @@ module erd_order_table
   assign reduce_final = reduce_b ? image_b_q : image_a_q;
   assign reduce_flight = reduce_b ? image_a_q : image_b_q;
   assign reduce_final_valid = reduce_final.valid && reduce_final.set == reduce_set;
-  assign reduce_flight_valid = reduce_flight.change && reduce_flight.report_lane
-      && reduce_flight.set == reduce_set;
+  assign reduce_flight_valid = reduce_flight.change && reduce_flight.set == reduce_set
+      && (reduce_flight.report_lane || (reduce_lane.kind == EVENT_VISIT
+      && eval_all_apply_valid_a1 && !eval_all_apply_report_a1 && eval_all_apply_accept_a1));
   assign reduce_array_row = !reduce_b && reduce_report ? bank_read_row : set_rows_q;
 
   always_comb begin
@@ -326,6 +329,7 @@ module erd_order_table
           && reduce_lane.session[SESSION_FIELD_WIDTH-1:SESSION_INDEX_WIDTH] == '0
           && reduce_row[way].client_order_id == reduce_lane.client_order_id;
       reduce_markable[way] = reduce_row[way].valid && !reduce_row[way].cancel_requested
+          && !reduce_row[way].cancel_pending
           && kill_probe_hit[way];
     end
   end

@@ -180,7 +180,7 @@ module erd_report_proc
         end else if (answers_cancel) begin
           entry.cancel_pending = 1'b0;
           entry.cancel_requested = 1'b0;
-          report_otable_effect_a0.rewalk = otable_report_entry_a0.cancel_requested;
+          report_otable_effect_a0.rewalk = 1'b1;
           report_otable_effect_a0.change = 1'b1;
         end
       end

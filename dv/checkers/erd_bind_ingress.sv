@@ -47,7 +47,6 @@ bind erd_ingress erd_ingress_chk u_erd_ingress_chk (
     .ingress_all_report_w2     (ingress_all_report_w2),
     .ingress_all_report_w3     (ingress_all_report_w3),
     .ingress_all_report_w4     (ingress_all_report_w4),
-    .ingress_all_report_w5     (ingress_all_report_w5),
     .skid_push_valid           (skid_push_valid),
     .skid_free_count           (skid_free_count)
 );

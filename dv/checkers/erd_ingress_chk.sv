@@ -61,7 +61,6 @@ module erd_ingress_chk
     input lane_t                         ingress_all_report_w2,
     input lane_t                         ingress_all_report_w3,
     input lane_t                         ingress_all_report_w4,
-    input lane_t                         ingress_all_report_w5,
 
     // internal skid push and room
     input logic                        skid_push_valid,
@@ -144,7 +143,7 @@ module erd_ingress_chk
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [SESSION_FIELD_WIDTH+ACCOUNT_FIELD_WIDTH-1:0] kill_keys;
   lane_t        [                                        3:0] order_late;
-  lane_t        [                                        4:0] report_late;
+  lane_t        [                                        3:0] report_late;
 
   logic                                                       order_stall_q;
   logic         [                               BEAT_WIDTH:0] order_input_q;
@@ -166,7 +165,7 @@ module erd_ingress_chk
   access_t                                                    access_q;
   lane_t                                                      order_w1_q;
   lane_t        [                                        3:0] order_late_q;
-  lane_t        [                                        4:0] report_late_q;
+  lane_t        [                                        3:0] report_late_q;
   logic                                                       ref_fire_q;
   logic         [                              TOD_WIDTH-1:0] tod_q;
 
@@ -179,8 +178,7 @@ module erd_ingress_chk
     ingress_all_report_w1,
     ingress_all_report_w2,
     ingress_all_report_w3,
-    ingress_all_report_w4,
-    ingress_all_report_w5
+    ingress_all_report_w4
   };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -420,7 +418,7 @@ module erd_ingress_chk
       out_of_reset_q && phase_q == LAST_PHASE |-> order_late == {order_w1_q, order_late_q[3:1]});
   report_shift_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset_q && phase_q == LAST_PHASE |-> report_late[3:0] == report_late_q[4:1]);
+      out_of_reset_q && phase_q == LAST_PHASE |-> report_late[2:0] == report_late_q[3:1]);
 
   // REFERENCE PRICE
   price_valid_a :

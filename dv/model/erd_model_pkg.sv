@@ -1382,12 +1382,14 @@ package erd_model_pkg;
             if (fields.report_type == REPORT_ACK) entry.acknowledged = 1'b1;
             else close = 1'b1;
           end else if (fields.report_type == REPORT_REJECT) begin
+            // Every cancel reject rearms the walker, because a client cancel pending at the
+            // kill kept the entry from being marked.
             entry.cancel_pending = 1'b0;
             if (entry.cancel_requested) begin
               entry.cancel_requested = 1'b0;
               st.mark_uncertain.delete(index);
-              rewalk = kill_set_anywhere();
             end
+            rewalk = kill_set_anywhere();
           end
         end
         REPORT_PARTIAL_FILL, REPORT_FULL_FILL: begin
@@ -1558,7 +1560,7 @@ package erd_model_pkg;
     protected function void walker_scan();
       foreach (st.orders[index]) begin
         if (!covered(st.orders[index])) continue;
-        if (!st.orders[index].cancel_requested) begin
+        if (!st.orders[index].cancel_requested && !st.orders[index].cancel_pending) begin
           mark_entry(index);
         end else if (st.mark_uncertain.exists(index)) begin
           cancel_key_t key = {st.orders[index].session, st.orders[index].client_order_id};

@@ -466,7 +466,7 @@ module erd_order_table_tb;
               end else begin
                 result.image.cancel_pending = 1'b0;
                 result.image.cancel_requested = 1'b0;
-                result.rewalk = entry.cancel_requested;
+                result.rewalk = 1'b1;
               end
               result.change = 1'b1;
             end
@@ -483,7 +483,10 @@ module erd_order_table_tb;
         int mark_way = -1;
         for (int way = WAYS - 1; way >= 0; way--) begin
           order_entry_t candidate = model_row(result.set, way);
-          if (candidate.valid && !candidate.cancel_requested && killed(candidate)) mark_way = way;
+          if (candidate.valid && !candidate.cancel_requested && !candidate.cancel_pending && killed(
+                  candidate
+              ))
+            mark_way = way;
         end
         result.mark   = mark_way >= 0;
         result.done   = mark_way < 0;
