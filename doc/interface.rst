@@ -644,7 +644,8 @@ ignored with OKAY.
    * - 0x004
      - CONTROL
      - RW
-     - bit 0 enable (0 after reset; while 0 every order is rejected with GATE_DISABLED)
+     - bit 0 enable (0 after reset; while 0 every order is rejected with GATE_DISABLED); a write
+       accepted in cycle tw applies to orders with t0 >= tw + 1
    * - 0x008
      - STATUS
      - RO
@@ -762,11 +763,13 @@ Shadow commit and staging
 
 Configuration changes while trading are staged and committed together at an epoch boundary.
 
-- STAGE writes the whole TABLE_DATA image as one row into the open staging bank. A bank holds 64
+- STAGE writes the whole TABLE_DATA image as one row of the instrument or account table into the
+  open staging bank. STAGE of any other table is refused with SLVERR. A bank holds 64
   rows, and a 65th distinct row is refused with SLVERR. Staging the same row again overwrites it.
 - Session configuration and REF_MAX_AGE are written to shadow copies.
 - COMMIT makes the open bank and the shadow copies active at the next window boundary, which is the
-  first phase-0 cycle after the write is accepted, and EPOCH increments there. An order sees the new
+  first phase-0 cycle at or after tw + 2 for a write accepted in cycle tw, and EPOCH increments
+  there. The write response follows the boundary. An order sees the new
   configuration exactly when its configuration read (the first phase-0 cycle after t0) is at or after
   that boundary, so each order sees wholly old or wholly new limits.
 - The active bank's rows take effect at once for every read, and a drainer copies them into the

@@ -1690,7 +1690,8 @@ package erd_model_pkg;
     protected function erd_model_commit make_commit(longint unsigned cycle);
       erd_model_commit commit = new();
       commit.accepted = cycle;
-      commit.boundary = config_cycle(cycle);
+      // The commit is in force from the first phase-0 cycle at or after cycle + 2.
+      commit.boundary = config_cycle(cycle + 1);
       commit.bank = st.open_bank;
       commit.session = st.shadow_session;
       commit.max_age = st.shadow_max_age;
@@ -1717,7 +1718,7 @@ package erd_model_pkg;
       st.open_bank.delete();
       st.commit_seen = 1'b1;
       st.last_commit_accepted = cycle;
-      st.last_commit_boundary = config_cycle(cycle);
+      st.last_commit_boundary = config_cycle(cycle + 1);
       return RESP_OKAY;
     endfunction
 
@@ -1752,8 +1753,8 @@ package erd_model_pkg;
         table_read(cycle, table_id, row, way);
       end else if (command == COMMAND_WRITE) begin
         refused = !table_write(cycle, table_id, row, way);
-      end else if (table_id >= TABLE_OPEN_ORDER) begin
-        // Staging is for configuration tables only.
+      end else if (table_id >= TABLE_REF_PRICE) begin
+        // Staging is for the instrument and account tables only.
         refused = 1'b1;
         defined = 1'b0;
       end else begin

@@ -1,0 +1,74 @@
+// Checks of the configuration tables: staging bank fill and the slots of init, drain and writes.
+module erd_ref_tables_chk
+  import erd_pkg::*;
+#(
+    parameter int unsigned BANKS = 2,
+    localparam int unsigned COUNT_WIDTH = $clog2(STAGING_ROWS) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input logic regs_all_init_active_q,
+    input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
+    // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
+    input table_request_t regs_tables_request,
+    input table_response_t tables_regs_response,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [BANKS-1:0][COUNT_WIDTH-1:0] bank_fill_count,
+
+    input logic instrument_enable,
+    input logic instrument_write,
+    input logic [INSTRUMENT_INDEX_WIDTH-1:0] instrument_address,
+    input logic [INSTRUMENT_ROW_WIDTH-1:0] instrument_write_data,
+    input logic account_enable,
+    input logic account_write,
+    input logic [ACCOUNT_INDEX_WIDTH-1:0] account_address,
+    input logic [ACCOUNT_ROW_WIDTH-1:0] account_write_data,
+    input logic instrument_staging_enable,
+    input logic account_staging_enable
+);
+
+  logic instrument_table_write;
+  logic account_table_write;
+
+  assign instrument_table_write = instrument_enable && instrument_write;
+  assign account_table_write = account_enable && account_write;
+
+  // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
+  // STAGING BANKS
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    fill_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_fill_count[bank] <= COUNT_WIDTH'(STAGING_ROWS));
+  end
+
+  commit_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_tables_request.commit |-> !tables_regs_response.draining);
+
+  // INIT
+  // While init runs every table write is the empty row of the init row, and staging is idle.
+  instrument_init_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_all_init_active_q && instrument_enable |-> instrument_write &&
+      32'(instrument_address) == 32'(regs_all_init_row_q) && instrument_write_data == '0);
+  account_init_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_all_init_active_q && account_enable |-> account_write &&
+      32'(account_address) == 32'(regs_all_init_row_q) && account_write_data == '0);
+  staging_idle_in_init_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_all_init_active_q |-> !instrument_staging_enable && !account_staging_enable);
+
+  // WRITE SLOT
+  instrument_write_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !regs_all_init_active_q && instrument_table_write |->
+      ingress_all_phase_q == PHASE_ORDER_WRITE);
+  account_write_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !regs_all_init_active_q && account_table_write |-> ingress_all_phase_q == PHASE_ORDER_WRITE);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

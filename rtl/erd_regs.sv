@@ -1,0 +1,680 @@
+// Register block: control, shadow configuration, commit, kill writes and the table window.
+module erd_regs
+  import erd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-LITE
+    input  logic                      s_axil_awvalid,
+    output logic                      s_axil_awready,
+    input  logic [REG_ADDR_WIDTH-1:0] s_axil_awaddr,
+    input  logic                      s_axil_wvalid,
+    output logic                      s_axil_wready,
+    input  logic [              31:0] s_axil_wdata,
+    input  logic [               3:0] s_axil_wstrb,
+    output logic                      s_axil_bvalid,
+    input  logic                      s_axil_bready,
+    output logic [               1:0] s_axil_bresp,
+    input  logic                      s_axil_arvalid,
+    output logic                      s_axil_arready,
+    input  logic [REG_ADDR_WIDTH-1:0] s_axil_araddr,
+    output logic                      s_axil_rvalid,
+    input  logic                      s_axil_rready,
+    output logic [              31:0] s_axil_rdata,
+    output logic [               1:0] s_axil_rresp,
+
+    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+
+    // CONTROL
+    output logic                                 regs_all_init_active_q,
+    output logic            [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
+    output logic                                 regs_all_enable_q,
+    output logic            [   EPOCH_WIDTH-1:0] regs_all_epoch_q,
+    output session_config_t [      SESSIONS-1:0] regs_all_session_q,
+    output global_config_t                       regs_all_global_q,
+    output logic                                 regs_ingress_open_q,
+
+    // STATE TABLE ACCESS
+    output logic                              regs_ingress_access_valid,
+    output access_t                           regs_ingress_access,
+    input  logic                              ingress_regs_access_taken,
+    output logic    [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,
+    input  logic                              otable_regs_read_valid_a1,
+    input  logic    [  ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1,
+    input  logic                              expo_regs_read_valid_a1,
+    input  logic    [ACCOUNT_STATE_WIDTH-1:0] expo_regs_read_row_a1,
+
+    // KILL
+    output logic                            regs_kill_write_valid,
+    output kill_e                           regs_kill_write_level,
+    output logic  [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
+    output logic                            regs_kill_write_value,
+    input  logic                            kill_all_global_q,
+    input  logic  [           SESSIONS-1:0] kill_all_session_q,
+    input  logic  [           ACCOUNTS-1:0] kill_all_account_q,
+    input  logic                            kill_regs_walking_q,
+
+    // COUNTERS
+    output logic [ 7:0] regs_audit_counter_index,
+    input  logic [31:0] audit_regs_counter_value,
+
+    // REFERENCE TABLES
+    output table_request_t  regs_tables_request,
+    input  table_response_t tables_regs_response,
+    input  price_response_t price_regs_response
+);
+
+  localparam int unsigned WORD_WIDTH = 32;
+  localparam int unsigned BYTE_LANES = WORD_WIDTH / 8;
+  localparam int unsigned TABLE_ID_WIDTH = $bits(table_e);
+  localparam int unsigned COMMAND_WIDTH = $bits(table_command_e);
+  localparam int unsigned TABLE_ROW_WIDTH = TABLE_ROW_WAY + WAY_WIDTH;
+  localparam int unsigned DATA_WORD_WIDTH = $clog2(TABLE_DATA_WORDS);
+  localparam int unsigned SESSION_LSB = $clog2(SESSION_CONFIG_STRIDE);
+  localparam int unsigned SESSION_FIELD_LSB = 0;
+  localparam int unsigned ROW_LIMIT_WIDTH = 32;
+
+  localparam logic [INIT_ROW_WIDTH-1:0] INIT_LAST_ROW = INIT_ROW_WIDTH'(INIT_ROWS - 1);
+  localparam logic [REG_ADDR_WIDTH-1:0] DATA_SPAN = REG_ADDR_WIDTH'(TABLE_DATA_WORDS * BYTE_LANES);
+  localparam logic [REG_ADDR_WIDTH-1:0] SESSION_SPAN =
+      REG_ADDR_WIDTH'(SESSIONS * SESSION_CONFIG_STRIDE);
+  localparam logic [REG_ADDR_WIDTH-1:0] COUNTER_LAST = REG_MALFORMED_REPORTS - REG_REASON_COUNT;
+  localparam logic [ACCOUNT_FIELD_WIDTH-1:0] ACCOUNT_LIMIT = ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
+
+  // An access applies in the fourth window after the one that takes it and lands in the fifth.
+  localparam int unsigned ACCESS_WINDOWS = 5;
+  localparam int unsigned ACCESS_COUNT_WIDTH = $clog2(ACCESS_WINDOWS + 1);
+
+  // Command engine states
+  localparam logic [2:0] ENGINE_IDLE = 3'd0;
+  localparam logic [2:0] ENGINE_TABLE = 3'd1;  // config table command at the tables
+  localparam logic [2:0] ENGINE_ACCESS = 3'd2;  // state access waiting for an idle report lane
+  localparam logic [2:0] ENGINE_LOOP = 3'd3;  // state access travelling through the loop
+  localparam logic [2:0] ENGINE_COMMIT = 3'd4;  // commit waiting for the window boundary
+  localparam logic [2:0] ENGINE_KILL = 3'd5;  // session kill bits, one per cycle
+
+  function automatic logic [WORD_WIDTH-1:0] merge_strobes(input logic [WORD_WIDTH-1:0] old_value,
+                                                          input logic [WORD_WIDTH-1:0] new_value,
+                                                          input logic [BYTE_LANES-1:0] strobe);
+    logic [WORD_WIDTH-1:0] merged;
+    for (int lane = 0; lane < BYTE_LANES; lane++) begin
+      merged[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // AXI4-LITE FRONT END
+  logic                      write_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [REG_ADDR_WIDTH-1:0] write_address;  // byte offset within a word ignored
+  // verilator lint_on UNUSEDSIGNAL
+  logic [    WORD_WIDTH-1:0] write_data;
+  logic [    BYTE_LANES-1:0] write_strobe;
+  logic                      write_done;
+  logic                      write_error;
+  logic                      read_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [REG_ADDR_WIDTH-1:0] read_address;  // byte offset within a word ignored
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      read_done;
+  logic [    WORD_WIDTH-1:0] read_value;
+
+  erd_axil_slave #(
+      .ADDR_WIDTH(REG_ADDR_WIDTH)
+  ) u_axil_slave (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .write_valid   (write_valid),
+      .write_address (write_address),
+      .write_data    (write_data),
+      .write_strobe  (write_strobe),
+      .write_done    (write_done),
+      .write_error   (write_error),
+      .read_valid    (read_valid),
+      .read_address  (read_address),
+      .read_done     (read_done),
+      .read_data     (read_value)
+  );
+
+  // INIT SEQUENCER
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_all_init_active_q <= 1'b1;
+      regs_all_init_row_q <= '0;
+      init_done_q <= 1'b0;
+    end else if (regs_all_init_active_q) begin
+      regs_all_init_row_q <= regs_all_init_row_q + 1'b1;
+      if (regs_all_init_row_q == INIT_LAST_ROW) begin
+        regs_all_init_active_q <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign regs_ingress_open_q = init_done_q;
+
+  // WRITE DECODE
+  logic [     REG_ADDR_WIDTH-1:0] write_word;
+  logic [     REG_ADDR_WIDTH-1:0] write_data_offset;
+  logic [     REG_ADDR_WIDTH-1:0] write_session_offset;
+  logic                           write_data_hit;
+  logic                           write_session_hit;
+  logic [    DATA_WORD_WIDTH-1:0] write_data_word;
+  logic [SESSION_INDEX_WIDTH-1:0] write_session;
+  logic [        SESSION_LSB-1:0] write_session_field;
+
+  assign write_word = {write_address[REG_ADDR_WIDTH-1:2], 2'b00};
+  assign write_data_offset = write_word - REG_TABLE_DATA;
+  assign write_session_offset = write_word - REG_SESSION_CONFIG;
+  assign write_data_hit = write_data_offset < DATA_SPAN;
+  assign write_session_hit = write_session_offset < SESSION_SPAN;
+  assign write_data_word = write_data_offset[2+:DATA_WORD_WIDTH];
+  assign write_session = write_session_offset[SESSION_LSB+:SESSION_INDEX_WIDTH];
+  assign write_session_field = write_session_offset[SESSION_FIELD_LSB+:SESSION_LSB];
+
+  // REGISTERS
+  logic [ACCOUNT_FIELD_WIDTH-1:0] kill_account_index_q;
+  logic [TABLE_ID_WIDTH-1:0] table_select_q;
+  logic [TABLE_ROW_WIDTH-1:0] table_row_q;
+  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] data_q;
+  global_config_t global_shadow_q;
+  session_config_t [SESSIONS-1:0] session_shadow_q;
+  logic [2:0] engine_q;
+  table_command_e command_q;
+  logic table_error_q;
+  logic request_valid_q;
+  logic [ACCESS_COUNT_WIDTH-1:0] access_windows_q;
+  logic [SESSIONS-1:0] kill_pending_q;
+  logic [SESSIONS-1:0] kill_target_q;
+
+  logic [WORD_WIDTH-1:0] control_merged;
+  // verilator lint_off UNUSEDSIGNAL  // bits above each register width are dropped
+  logic [WORD_WIDTH-1:0] kill_index_merged;
+  logic [WORD_WIDTH-1:0] select_merged;
+  logic [WORD_WIDTH-1:0] row_merged;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [WORD_WIDTH-1:0] age_low_merged;
+  logic [WORD_WIDTH-1:0] age_high_merged;
+  logic [WORD_WIDTH-1:0] session_mask_merged;
+  logic [COMMAND_WIDTH-1:0] command_field;  // commands, commit and kill values sit in byte 0
+
+  assign control_merged = merge_strobes(
+      WORD_WIDTH'(regs_all_enable_q) << CONTROL_ENABLE, write_data, write_strobe
+  );
+  assign kill_index_merged = merge_strobes(
+      WORD_WIDTH'(kill_account_index_q), write_data, write_strobe
+  );
+  assign select_merged = merge_strobes(WORD_WIDTH'(table_select_q), write_data, write_strobe);
+  assign row_merged = merge_strobes(WORD_WIDTH'(table_row_q), write_data, write_strobe);
+  assign age_low_merged = merge_strobes(
+      global_shadow_q.ref_max_age[31:0], write_data, write_strobe
+  );
+  assign age_high_merged = merge_strobes(
+      global_shadow_q.ref_max_age[63:32], write_data, write_strobe
+  );
+  assign session_mask_merged = merge_strobes(
+      WORD_WIDTH'(kill_all_session_q), write_data, write_strobe
+  );
+  assign command_field = write_strobe[0] ? write_data[COMMAND_WIDTH-1:0] : '0;
+
+  // Session config word
+  logic [WORD_WIDTH-1:0] session_current;
+  logic [WORD_WIDTH-1:0] session_merged;
+  session_config_t session_next;
+
+  always_comb begin
+    session_next = session_shadow_q[write_session];
+    case (write_session_field)
+      SESSION_LSB'(SESSION_CONFIG_ENABLE):
+      session_current = WORD_WIDTH'(session_shadow_q[write_session].enabled);
+      SESSION_LSB'(SESSION_CONFIG_RATE): session_current = session_shadow_q[write_session].rate;
+      SESSION_LSB'(SESSION_CONFIG_BURST):
+      session_current = WORD_WIDTH'(session_shadow_q[write_session].burst);
+      default: session_current = '0;
+    endcase
+    case (write_session_field)
+      SESSION_LSB'(SESSION_CONFIG_ENABLE): session_next.enabled = session_merged[0];
+      SESSION_LSB'(SESSION_CONFIG_RATE): session_next.rate = session_merged;
+      SESSION_LSB'(SESSION_CONFIG_BURST): session_next.burst = session_merged[BURST_WIDTH-1:0];
+      default: ;
+    endcase
+  end
+
+  assign session_merged = merge_strobes(session_current, write_data, write_strobe);
+
+  logic write_control;
+  logic write_kill_index;
+  logic write_select;
+  logic write_row;
+  logic write_age_low;
+  logic write_age_high;
+  logic write_session_config;
+  logic write_commit;
+  logic write_kill_global;
+  logic write_kill_session;
+  logic write_kill_account;
+  logic write_command;
+
+  assign write_control = write_valid && write_word == REG_CONTROL;
+  assign write_kill_index = write_valid && write_word == REG_KILL_ACCOUNT_INDEX;
+  assign write_select = write_valid && write_word == REG_TABLE_SELECT;
+  assign write_row = write_valid && write_word == REG_TABLE_ROW;
+  assign write_age_low = write_valid && write_word == REG_REF_MAX_AGE_LO;
+  assign write_age_high = write_valid && write_word == REG_REF_MAX_AGE_HI;
+  assign write_session_config = write_valid && write_session_hit;
+  assign write_commit = write_valid && write_word == REG_COMMIT && command_field[0];
+  assign write_kill_global = write_valid && write_word == REG_KILL_GLOBAL && write_strobe[0];
+  assign write_kill_session = write_valid && write_word == REG_KILL_SESSION;
+  assign write_kill_account = write_valid && write_word == REG_KILL_ACCOUNT && write_strobe[0];
+  assign write_command = write_valid && write_word == REG_TABLE_COMMAND;
+
+  // PLAIN REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_all_enable_q <= 1'b0;
+      kill_account_index_q <= '0;
+      table_select_q <= '0;
+      table_row_q <= '0;
+      global_shadow_q <= '0;
+      session_shadow_q <= '0;
+    end else begin
+      if (write_control) regs_all_enable_q <= control_merged[CONTROL_ENABLE];
+      if (write_kill_index) kill_account_index_q <= ACCOUNT_FIELD_WIDTH'(kill_index_merged);
+      if (write_select) table_select_q <= TABLE_ID_WIDTH'(select_merged);
+      if (write_row) table_row_q <= TABLE_ROW_WIDTH'(row_merged);
+      if (write_age_low) global_shadow_q.ref_max_age[31:0] <= age_low_merged;
+      if (write_age_high) global_shadow_q.ref_max_age[63:32] <= age_high_merged;
+      if (write_session_config) session_shadow_q[write_session] <= session_next;
+    end
+  end
+
+  // COMMAND CHECKS
+  table_e table_select;
+  table_command_e command_value;
+  logic [ROW_LIMIT_WIDTH-1:0] row_limit;
+  logic row_in_range;
+  logic config_table;
+  logic staged_table;
+  logic command_known;
+  logic command_refused;
+  logic draining;
+
+  assign table_select = table_e'(table_select_q);
+  assign command_value = table_command_e'(command_field);
+  assign draining = tables_regs_response.draining;
+
+  always_comb begin
+    case (table_select)
+      TABLE_INSTRUMENT, TABLE_REF_PRICE: row_limit = ROW_LIMIT_WIDTH'(INSTRUMENTS);
+      TABLE_ACCOUNT, TABLE_ACCOUNT_STATE: row_limit = ROW_LIMIT_WIDTH'(ACCOUNTS);
+      TABLE_OPEN_ORDER: row_limit = ROW_LIMIT_WIDTH'(OPEN_SETS);
+      TABLE_POSITION: row_limit = ROW_LIMIT_WIDTH'(POSITION_SETS);
+      default: row_limit = '0;
+    endcase
+  end
+
+  assign row_in_range  = ROW_LIMIT_WIDTH'(table_row_q[TABLE_ROW_WAY-1:0]) < row_limit;
+  assign config_table  = table_select inside {TABLE_INSTRUMENT, TABLE_ACCOUNT, TABLE_REF_PRICE};
+  assign staged_table  = table_select inside {TABLE_INSTRUMENT, TABLE_ACCOUNT};
+  assign command_known = command_value inside {COMMAND_READ, COMMAND_WRITE, COMMAND_STAGE};
+
+  // A direct write races the drainer and live traffic, so it is only taken on an idle gate.
+  always_comb begin
+    command_refused = !init_done_q || !command_known || !row_in_range;
+    if (command_value == COMMAND_STAGE && !staged_table) command_refused = 1'b1;
+    if (command_value == COMMAND_WRITE && config_table && (regs_all_enable_q || draining)) begin
+      command_refused = 1'b1;
+    end
+  end
+
+  // COMMAND ENGINE
+  logic commit_refused;
+  logic commit_fire;
+  logic window_end;
+  logic table_done;
+  logic table_failed;
+  logic loop_read_valid;
+  logic [TABLE_DATA_WORDS*WORD_WIDTH-1:0] table_read_row;
+  logic [TABLE_DATA_WORDS*WORD_WIDTH-1:0] loop_read_row;
+  logic access_last_window;
+  logic [SESSIONS-1:0] session_bits;
+  logic [SESSIONS-1:0] session_lowest;
+  logic [SESSIONS-1:0] session_rest;
+
+  assign window_end = ingress_all_phase_q == PHASE_REPORT_WRITE;
+  assign commit_refused = !init_done_q || draining;
+
+  // A commit written in a phase-3 cycle is applied in that cycle.
+  assign commit_fire = window_end &&
+      (engine_q == ENGINE_COMMIT || (write_commit && !commit_refused));
+
+  always_comb begin
+    if (table_select == TABLE_REF_PRICE) begin
+      table_done = price_regs_response.done;
+      table_failed = 1'b0;
+      table_read_row = (TABLE_DATA_WORDS * WORD_WIDTH)'(price_regs_response.row);
+    end else begin
+      table_done = tables_regs_response.done;
+      table_failed = tables_regs_response.error;
+      table_read_row = tables_regs_response.data;
+    end
+  end
+
+  always_comb begin
+    if (table_select == TABLE_OPEN_ORDER) begin
+      loop_read_valid = otable_regs_read_valid_a1;
+      loop_read_row   = (TABLE_DATA_WORDS * WORD_WIDTH)'(otable_regs_read_row_a1);
+    end else begin
+      loop_read_valid = expo_regs_read_valid_a1;
+      loop_read_row   = (TABLE_DATA_WORDS * WORD_WIDTH)'(expo_regs_read_row_a1);
+    end
+  end
+
+  assign access_last_window = window_end &&
+      access_windows_q == ACCESS_COUNT_WIDTH'(ACCESS_WINDOWS - 1);
+
+  // One kill write carries one bit, so a mask that changes k session bits takes k cycles, lowest
+  // bit first.
+  assign session_bits = engine_q == ENGINE_KILL ? kill_pending_q :
+      write_kill_session ? SESSIONS'(session_mask_merged) ^ kill_all_session_q : '0;
+  assign session_lowest = session_bits & (~session_bits + 1'b1);
+  assign session_rest = session_bits & ~session_lowest;
+
+  always_comb begin
+    write_done  = 1'b0;
+    write_error = 1'b0;
+    case (engine_q)
+      ENGINE_IDLE: begin
+        if (write_commit) begin
+          write_done  = commit_refused || commit_fire;
+          write_error = commit_refused;
+        end else if (write_command) begin
+          write_done  = command_refused;
+          write_error = command_refused;
+        end else if (write_kill_session) begin
+          write_done = session_rest == '0;
+        end else begin
+          write_done = write_valid;
+        end
+      end
+      ENGINE_TABLE: begin
+        write_done  = table_done;
+        write_error = table_failed;
+      end
+      ENGINE_LOOP: begin
+        if (command_q == COMMAND_READ) begin
+          write_done  = loop_read_valid || access_last_window;
+          write_error = !loop_read_valid;
+        end else begin
+          write_done = access_last_window;
+        end
+      end
+      ENGINE_COMMIT: write_done = commit_fire;
+      ENGINE_KILL: write_done = session_rest == '0;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_q <= ENGINE_IDLE;
+      command_q <= COMMAND_READ;
+      table_error_q <= 1'b0;
+      request_valid_q <= 1'b0;
+      regs_ingress_access_valid <= 1'b0;
+      access_windows_q <= '0;
+      kill_pending_q <= '0;
+      kill_target_q <= '0;
+    end else begin
+      request_valid_q <= 1'b0;
+      case (engine_q)
+        ENGINE_IDLE: begin
+          if (write_commit && !commit_refused && !commit_fire) engine_q <= ENGINE_COMMIT;
+
+          if (write_command) begin
+            command_q <= command_value;
+            table_error_q <= command_refused;
+            if (!command_refused && config_table) begin
+              engine_q <= ENGINE_TABLE;
+              request_valid_q <= 1'b1;
+            end else if (!command_refused) begin
+              engine_q <= ENGINE_ACCESS;
+              regs_ingress_access_valid <= 1'b1;
+            end
+          end
+
+          if (write_kill_session && session_rest != '0) begin
+            engine_q <= ENGINE_KILL;
+            kill_pending_q <= session_rest;
+            kill_target_q <= SESSIONS'(session_mask_merged);
+          end
+        end
+        ENGINE_TABLE: begin
+          if (table_done) begin
+            engine_q <= ENGINE_IDLE;
+            table_error_q <= table_failed;
+          end
+        end
+        ENGINE_ACCESS: begin
+          if (ingress_regs_access_taken) begin
+            engine_q <= ENGINE_LOOP;
+            regs_ingress_access_valid <= 1'b0;
+            access_windows_q <= '0;
+          end
+        end
+        ENGINE_LOOP: begin
+          if (window_end) access_windows_q <= access_windows_q + 1'b1;
+          if (write_done) begin
+            engine_q <= ENGINE_IDLE;
+            table_error_q <= write_error;
+          end
+        end
+        ENGINE_COMMIT: begin
+          if (commit_fire) engine_q <= ENGINE_IDLE;
+        end
+        ENGINE_KILL: begin
+          kill_pending_q <= session_rest;
+          if (session_rest == '0) engine_q <= ENGINE_IDLE;
+        end
+        default: engine_q <= ENGINE_IDLE;
+      endcase
+    end
+  end
+
+  // TABLE DATA WINDOW
+  logic table_read_done;
+  logic loop_read_done;
+
+  assign table_read_done = engine_q == ENGINE_TABLE && table_done && !table_failed &&
+      command_q == COMMAND_READ;
+  assign loop_read_done = engine_q == ENGINE_LOOP && command_q == COMMAND_READ && loop_read_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_q <= '0;
+    end else if (table_read_done) begin
+      data_q <= table_read_row;
+    end else if (loop_read_done) begin
+      data_q <= loop_read_row;
+    end else if (write_valid && write_data_hit) begin
+      data_q[write_data_word] <= merge_strobes(data_q[write_data_word], write_data, write_strobe);
+    end
+  end
+
+  assign regs_state_write_row_q = data_q;
+
+  assign regs_ingress_access = '{
+          write: command_q == COMMAND_WRITE,
+          table_id: table_select,
+          way: table_row_q[TABLE_ROW_WAY+:WAY_WIDTH],
+          row: table_row_q[TABLE_ROW_WAY-1:0]
+      };
+
+  assign regs_tables_request = '{
+          data: data_q,
+          row: table_row_q[TABLE_ROW_WAY-1:0],
+          table_id: table_select,
+          command: command_q,
+          commit: commit_fire,
+          valid: request_valid_q
+      };
+
+  // SHADOW COMMIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_all_epoch_q   <= '0;
+      regs_all_session_q <= '0;
+      regs_all_global_q  <= '0;
+    end else if (commit_fire) begin
+      regs_all_epoch_q   <= regs_all_epoch_q + 1'b1;
+      regs_all_session_q <= session_shadow_q;
+      regs_all_global_q  <= global_shadow_q;
+    end
+  end
+
+  // KILL WRITES
+  logic [SESSION_INDEX_WIDTH-1:0] session_index;
+  logic [SESSIONS-1:0] session_target;
+  logic account_index_valid;
+
+  always_comb begin
+    session_index = '0;
+    for (int session = 0; session < SESSIONS; session++) begin
+      if (session_lowest[session]) session_index |= SESSION_INDEX_WIDTH'(session);
+    end
+  end
+
+  assign session_target = engine_q == ENGINE_KILL ? kill_target_q : SESSIONS'(session_mask_merged);
+  assign account_index_valid = kill_account_index_q < ACCOUNT_LIMIT;
+
+  always_comb begin
+    regs_kill_write_valid = 1'b0;
+    regs_kill_write_level = KILL_NONE;
+    regs_kill_write_index = '0;
+    regs_kill_write_value = 1'b0;
+    if (write_kill_global) begin
+      regs_kill_write_valid = 1'b1;
+      regs_kill_write_level = KILL_GLOBAL;
+      regs_kill_write_value = command_field[0];
+    end else if (write_kill_account && account_index_valid) begin
+      regs_kill_write_valid = 1'b1;
+      regs_kill_write_level = KILL_ACCOUNT;
+      regs_kill_write_index = kill_account_index_q;
+      regs_kill_write_value = command_field[0];
+    end else if (session_bits != '0) begin
+      regs_kill_write_valid = 1'b1;
+      regs_kill_write_level = KILL_SESSION;
+      regs_kill_write_index = ACCOUNT_FIELD_WIDTH'(session_index);
+      regs_kill_write_value = |(session_target & session_lowest);
+    end
+  end
+
+  // READ DECODE
+  logic [REG_ADDR_WIDTH-1:0] read_word;
+  logic [REG_ADDR_WIDTH-1:0] read_data_offset;
+  logic [REG_ADDR_WIDTH-1:0] read_session_offset;
+  logic [REG_ADDR_WIDTH-1:0] read_counter_offset;
+  logic read_data_hit;
+  logic read_session_hit;
+  logic read_counter_hit;
+  logic [DATA_WORD_WIDTH-1:0] read_data_word;
+  logic [SESSION_INDEX_WIDTH-1:0] read_session;
+  logic [SESSION_LSB-1:0] read_session_field;
+  logic counter_wait_q;
+
+  assign read_word = {read_address[REG_ADDR_WIDTH-1:2], 2'b00};
+  assign read_data_offset = read_word - REG_TABLE_DATA;
+  assign read_session_offset = read_word - REG_SESSION_CONFIG;
+  assign read_counter_offset = read_word - REG_REASON_COUNT;
+  assign read_data_hit = read_data_offset < DATA_SPAN;
+  assign read_session_hit = read_session_offset < SESSION_SPAN;
+  assign read_counter_hit = read_counter_offset <= COUNTER_LAST;
+  assign read_data_word = read_data_offset[2+:DATA_WORD_WIDTH];
+  assign read_session = read_session_offset[SESSION_LSB+:SESSION_INDEX_WIDTH];
+  assign read_session_field = read_session_offset[SESSION_FIELD_LSB+:SESSION_LSB];
+
+  // Counter index is the word offset from REG_REASON_COUNT: reason codes 0-63, report types 64-71,
+  // unknown reports 72, overfills 73, audit drops 74, walker cancels 75, malformed reports 76.
+  assign regs_audit_counter_index = read_counter_offset[2+:8];
+
+  // The index is held from the cycle after the address handshake and the value is taken one
+  // cycle later, so the counter block may answer combinationally or from a register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) counter_wait_q <= 1'b0;
+    else counter_wait_q <= read_valid && read_counter_hit;
+  end
+
+  assign read_done = (read_valid && !read_counter_hit) || counter_wait_q;
+
+  // READ MUX
+  logic engine_busy;
+
+  assign engine_busy = engine_q inside {ENGINE_TABLE, ENGINE_ACCESS, ENGINE_LOOP};
+
+  always_comb begin
+    read_value = '0;
+    case (read_word)
+      REG_ID: read_value = GATE_ID;
+      REG_CONTROL: read_value[CONTROL_ENABLE] = regs_all_enable_q;
+      REG_STATUS: begin
+        read_value[STATUS_INIT_DONE] = init_done_q;
+        read_value[STATUS_DRAINING]  = draining;
+        read_value[STATUS_WALKING]   = kill_regs_walking_q;
+        read_value[STATUS_OPEN_BANK] = tables_regs_response.open_bank;
+      end
+      REG_EPOCH: read_value = WORD_WIDTH'(regs_all_epoch_q);
+      REG_KILL_GLOBAL: read_value[0] = kill_all_global_q;
+      REG_KILL_SESSION: read_value = WORD_WIDTH'(kill_all_session_q);
+      REG_KILL_ACCOUNT_INDEX: read_value = WORD_WIDTH'(kill_account_index_q);
+      REG_KILL_ACCOUNT: begin
+        read_value[0] = account_index_valid &&
+            kill_all_account_q[kill_account_index_q[ACCOUNT_INDEX_WIDTH-1:0]];
+      end
+      REG_REF_MAX_AGE_LO: read_value = global_shadow_q.ref_max_age[31:0];
+      REG_REF_MAX_AGE_HI: read_value = global_shadow_q.ref_max_age[63:32];
+      REG_TABLE_SELECT: read_value = WORD_WIDTH'(table_select_q);
+      REG_TABLE_ROW: read_value = WORD_WIDTH'(table_row_q);
+      REG_TABLE_STATUS: begin
+        read_value[TABLE_STATUS_BUSY]  = engine_busy;
+        read_value[TABLE_STATUS_ERROR] = table_error_q;
+      end
+      default: ;
+    endcase
+
+    if (read_data_hit) read_value = data_q[read_data_word];
+
+    if (read_session_hit) begin
+      case (read_session_field)
+        SESSION_LSB'(SESSION_CONFIG_ENABLE):
+        read_value = WORD_WIDTH'(session_shadow_q[read_session].enabled);
+        SESSION_LSB'(SESSION_CONFIG_RATE): read_value = session_shadow_q[read_session].rate;
+        SESSION_LSB'(SESSION_CONFIG_BURST):
+        read_value = WORD_WIDTH'(session_shadow_q[read_session].burst);
+        default: ;
+      endcase
+    end
+
+    if (read_counter_hit) read_value = audit_regs_counter_value;
+  end
+
+endmodule
