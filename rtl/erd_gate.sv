@@ -101,6 +101,7 @@ module erd_gate
   kill_e regs_kill_write_level;
   logic [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index;
   logic regs_kill_write_value;
+  logic [SESSIONS-1:0] regs_kill_write_mask;
   logic kill_regs_walking_q;
 
   // REPORT-LANE FILL-INS
@@ -279,6 +280,7 @@ module erd_gate
       .regs_kill_write_level    (regs_kill_write_level),
       .regs_kill_write_index    (regs_kill_write_index),
       .regs_kill_write_value    (regs_kill_write_value),
+      .regs_kill_write_mask     (regs_kill_write_mask),
       .kill_all_global_q        (kill_all_global_q),
       .kill_all_session_q       (kill_all_session_q),
       .kill_all_account_q       (kill_all_account_q),
@@ -477,6 +479,7 @@ module erd_gate
       .regs_kill_write_level      (regs_kill_write_level),
       .regs_kill_write_index      (regs_kill_write_index),
       .regs_kill_write_value      (regs_kill_write_value),
+      .regs_kill_write_mask       (regs_kill_write_mask),
       .kill_all_global_q          (kill_all_global_q),
       .kill_all_session_q         (kill_all_session_q),
       .kill_all_account_q         (kill_all_account_q),

@@ -27,6 +27,7 @@ module erd_rate_kill
     input  kill_e                           regs_kill_write_level,
     input  logic  [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
     input  logic                            regs_kill_write_value,
+    input  logic  [           SESSIONS-1:0] regs_kill_write_mask,
     output logic                            kill_all_global_q,
     output logic  [           SESSIONS-1:0] kill_all_session_q,
     output logic  [           ACCOUNTS-1:0] kill_all_account_q,
@@ -74,16 +75,13 @@ module erd_rate_kill
   logic write_global;
   logic write_session;
   logic write_account;
-  logic [SESSION_INDEX_WIDTH-1:0] write_session_index;
   logic [ACCOUNT_INDEX_WIDTH-1:0] write_account_index;
   logic global_en;
   logic global_d;
 
-  assign write_session_index = regs_kill_write_index[SESSION_INDEX_WIDTH-1:0];
   assign write_account_index = regs_kill_write_index[ACCOUNT_INDEX_WIDTH-1:0];
   assign write_global = regs_kill_write_valid && regs_kill_write_level == KILL_GLOBAL;
-  assign write_session = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION
-      && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(SESSIONS);
+  assign write_session = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION;
   assign write_account = regs_kill_write_valid && regs_kill_write_level == KILL_ACCOUNT
       && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
 
@@ -97,15 +95,8 @@ module erd_rate_kill
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_all_session_q <= '0;
-    end else begin
-      for (int session = 0; session < SESSIONS; session++) begin
-        if (write_session && write_session_index == SESSION_INDEX_WIDTH'(session)) begin
-          kill_all_session_q[session] <= regs_kill_write_value;
-        end
-      end
-    end
+    if (!rst_n) kill_all_session_q <= '0;
+    else if (write_session) kill_all_session_q <= regs_kill_write_mask;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +117,7 @@ module erd_rate_kill
   logic kill_any;
 
   assign kill_walker_rise = (global_en && global_d && !kill_all_global_q)
-      || (write_session && regs_kill_write_value && !kill_all_session_q[write_session_index])
+      || (write_session && (regs_kill_write_mask & ~kill_all_session_q) != '0)
       || (write_account && regs_kill_write_value && !kill_all_account_q[write_account_index]);
 
   assign kill_any = kill_all_global_q || kill_all_session_q != '0 || kill_all_account_q != '0;

@@ -50,6 +50,7 @@ module erd_regs
     output kill_e                           regs_kill_write_level,
     output logic  [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
     output logic                            regs_kill_write_value,
+    output logic  [           SESSIONS-1:0] regs_kill_write_mask,
     input  logic                            kill_all_global_q,
     input  logic  [           SESSIONS-1:0] kill_all_session_q,
     input  logic  [           ACCOUNTS-1:0] kill_all_account_q,
@@ -92,7 +93,6 @@ module erd_regs
   localparam logic [2:0] ENGINE_ACCESS = 3'd2;  // state access waiting for an idle report lane
   localparam logic [2:0] ENGINE_LOOP = 3'd3;  // state access travelling through the loop
   localparam logic [2:0] ENGINE_COMMIT = 3'd4;  // commit waiting for the window boundary
-  localparam logic [2:0] ENGINE_KILL = 3'd5;  // session kill bits, one per cycle
 
   function automatic logic [WORD_WIDTH-1:0] merge_strobes(input logic [WORD_WIDTH-1:0] old_value,
                                                           input logic [WORD_WIDTH-1:0] new_value,
@@ -204,8 +204,6 @@ module erd_regs
   logic table_error_q;
   logic request_valid_q;
   logic [ACCESS_COUNT_WIDTH-1:0] access_windows_q;
-  logic [SESSIONS-1:0] kill_pending_q;
-  logic [SESSIONS-1:0] kill_target_q;
 
   logic [WORD_WIDTH-1:0] control_merged;
   // verilator lint_off UNUSEDSIGNAL  // bits above each register width are dropped
@@ -357,9 +355,6 @@ module erd_regs
   logic [TABLE_DATA_WORDS*WORD_WIDTH-1:0] table_read_row;
   logic [TABLE_DATA_WORDS*WORD_WIDTH-1:0] loop_read_row;
   logic access_last_window;
-  logic [SESSIONS-1:0] session_bits;
-  logic [SESSIONS-1:0] session_lowest;
-  logic [SESSIONS-1:0] session_rest;
 
   assign window_end = ingress_all_phase_q == PHASE_REPORT_WRITE;
   assign commit_refused = !init_done_q || draining;
@@ -393,13 +388,6 @@ module erd_regs
   assign access_last_window = window_end &&
       access_windows_q == ACCESS_COUNT_WIDTH'(ACCESS_WINDOWS - 1);
 
-  // One kill write carries one bit, so a mask that changes k session bits takes k cycles, lowest
-  // bit first.
-  assign session_bits = engine_q == ENGINE_KILL ? kill_pending_q :
-      write_kill_session ? SESSIONS'(session_mask_merged) ^ kill_all_session_q : '0;
-  assign session_lowest = session_bits & (~session_bits + 1'b1);
-  assign session_rest = session_bits & ~session_lowest;
-
   always_comb begin
     write_done  = 1'b0;
     write_error = 1'b0;
@@ -411,8 +399,6 @@ module erd_regs
         end else if (write_command) begin
           write_done  = command_refused;
           write_error = command_refused;
-        end else if (write_kill_session) begin
-          write_done = session_rest == '0;
         end else begin
           write_done = write_valid;
         end
@@ -430,7 +416,6 @@ module erd_regs
         end
       end
       ENGINE_COMMIT: write_done = commit_fire;
-      ENGINE_KILL: write_done = session_rest == '0;
       default: ;
     endcase
   end
@@ -443,8 +428,6 @@ module erd_regs
       request_valid_q <= 1'b0;
       regs_ingress_access_valid <= 1'b0;
       access_windows_q <= '0;
-      kill_pending_q <= '0;
-      kill_target_q <= '0;
     end else begin
       request_valid_q <= 1'b0;
       case (engine_q)
@@ -461,12 +444,6 @@ module erd_regs
               engine_q <= ENGINE_ACCESS;
               regs_ingress_access_valid <= 1'b1;
             end
-          end
-
-          if (write_kill_session && session_rest != '0) begin
-            engine_q <= ENGINE_KILL;
-            kill_pending_q <= session_rest;
-            kill_target_q <= SESSIONS'(session_mask_merged);
           end
         end
         ENGINE_TABLE: begin
@@ -491,10 +468,6 @@ module erd_regs
         end
         ENGINE_COMMIT: begin
           if (commit_fire) engine_q <= ENGINE_IDLE;
-        end
-        ENGINE_KILL: begin
-          kill_pending_q <= session_rest;
-          if (session_rest == '0) engine_q <= ENGINE_IDLE;
         end
         default: engine_q <= ENGINE_IDLE;
       endcase
@@ -553,18 +526,8 @@ module erd_regs
   end
 
   // KILL WRITES
-  logic [SESSION_INDEX_WIDTH-1:0] session_index;
-  logic [SESSIONS-1:0] session_target;
   logic account_index_valid;
 
-  always_comb begin
-    session_index = '0;
-    for (int session = 0; session < SESSIONS; session++) begin
-      if (session_lowest[session]) session_index |= SESSION_INDEX_WIDTH'(session);
-    end
-  end
-
-  assign session_target = engine_q == ENGINE_KILL ? kill_target_q : SESSIONS'(session_mask_merged);
   assign account_index_valid = kill_account_index_q < ACCOUNT_LIMIT;
 
   always_comb begin
@@ -572,6 +535,7 @@ module erd_regs
     regs_kill_write_level = KILL_NONE;
     regs_kill_write_index = '0;
     regs_kill_write_value = 1'b0;
+    regs_kill_write_mask  = '0;
     if (write_kill_global) begin
       regs_kill_write_valid = 1'b1;
       regs_kill_write_level = KILL_GLOBAL;
@@ -581,11 +545,10 @@ module erd_regs
       regs_kill_write_level = KILL_ACCOUNT;
       regs_kill_write_index = kill_account_index_q;
       regs_kill_write_value = command_field[0];
-    end else if (session_bits != '0) begin
+    end else if (write_kill_session) begin
       regs_kill_write_valid = 1'b1;
       regs_kill_write_level = KILL_SESSION;
-      regs_kill_write_index = ACCOUNT_FIELD_WIDTH'(session_index);
-      regs_kill_write_value = |(session_target & session_lowest);
+      regs_kill_write_mask  = SESSIONS'(session_mask_merged);
     end
   end
 

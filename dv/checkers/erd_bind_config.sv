@@ -23,9 +23,11 @@ bind erd_regs erd_regs_chk u_erd_regs_chk (
     .ingress_regs_access_taken(ingress_regs_access_taken),
     .regs_kill_write_valid    (regs_kill_write_valid),
     .regs_kill_write_level    (regs_kill_write_level),
+    .regs_kill_write_mask     (regs_kill_write_mask),
     .regs_tables_request      (regs_tables_request),
     .tables_regs_response     (tables_regs_response),
-    .price_regs_response      (price_regs_response)
+    .price_regs_response      (price_regs_response),
+    .write_valid              (write_valid)
 );
 
 bind erd_ref_tables erd_ref_tables_chk u_erd_ref_tables_chk (

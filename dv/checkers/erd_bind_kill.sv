@@ -10,6 +10,7 @@ bind erd_rate_kill erd_rate_kill_chk u_erd_rate_kill_chk (
     .regs_kill_write_level     (regs_kill_write_level),
     .regs_kill_write_index     (regs_kill_write_index),
     .regs_kill_write_value     (regs_kill_write_value),
+    .regs_kill_write_mask      (regs_kill_write_mask),
     .kill_all_global_q         (kill_all_global_q),
     .kill_all_session_q        (kill_all_session_q),
     .kill_all_account_q        (kill_all_account_q),

@@ -20,6 +20,7 @@ module erd_rate_kill_chk
     input kill_e                           regs_kill_write_level,
     input logic  [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
     input logic                            regs_kill_write_value,
+    input logic  [           SESSIONS-1:0] regs_kill_write_mask,
     input logic                            kill_all_global_q,
     input logic  [           SESSIONS-1:0] kill_all_session_q,
     input logic  [           ACCOUNTS-1:0] kill_all_account_q,
@@ -65,6 +66,7 @@ module erd_rate_kill_chk
   logic [POINTER_WIDTH-1:0] launch_ahead;
   logic [CREDIT_WIDTH+1:0] credit_sum;
   logic write_session_set;
+  logic write_session_rise;
   logic write_account_set;
   logic write_global_clear;
 
@@ -73,8 +75,9 @@ module erd_rate_kill_chk
   assign launch_ahead = walker_launch_q - walker_confirm_q;
   assign credit_sum = (CREDIT_WIDTH + 2)'(walker_credit_q) + (CREDIT_WIDTH + 2)'(walker_flight_q)
       + (CREDIT_WIDTH + 2)'(cancel_fill_count);
-  assign write_session_set = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION
-      && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(SESSIONS);
+  assign write_session_set = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION;
+  assign write_session_rise = write_session_set
+      && (regs_kill_write_mask & ~kill_all_session_q) != '0;
   assign write_account_set = regs_kill_write_valid && regs_kill_write_level == KILL_ACCOUNT
       && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
   assign write_global_clear = regs_kill_write_valid && regs_kill_write_level == KILL_GLOBAL
@@ -135,10 +138,8 @@ module erd_rate_kill_chk
       kill_all_global_q && !write_global_clear |=> kill_all_global_q);
   session_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_session_set |=> kill_all_session_q[$past(
-      regs_kill_write_index[SESSION_INDEX_WIDTH-1:0]
-  )] == $past(
-      regs_kill_write_value
+      write_session_set |=> kill_all_session_q == $past(
+      regs_kill_write_mask
   ));
   account_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -170,6 +171,8 @@ module erd_rate_kill_chk
       kill_ingress_killed == KILL_NONE |-> !kill_all_global_q
       && (ingress_kill_account_q >= ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
       || !kill_all_account_q[ingress_kill_account_q[ACCOUNT_INDEX_WIDTH-1:0]]));
+  session_rise_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_session_rise |-> kill_walker_rise);
   rise_walks_a :
   assert property (@(posedge clk) disable iff (!rst_n) kill_walker_rise |=> kill_regs_walking_q);
 

@@ -28,11 +28,15 @@ module erd_regs_chk
     input logic ingress_regs_access_taken,
     input logic regs_kill_write_valid,
     input kill_e regs_kill_write_level,
+    input logic [SESSIONS-1:0] regs_kill_write_mask,
     // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
     input table_request_t regs_tables_request,
     input table_response_t tables_regs_response,
-    input price_response_t price_regs_response
+    input price_response_t price_regs_response,
     // verilator lint_on UNUSEDSIGNAL
+
+    // internal
+    input logic write_valid
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -150,6 +154,14 @@ module erd_regs_chk
   kill_level_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_kill_write_valid |-> regs_kill_write_level != KILL_NONE);
+  // Kill writes are never deferred past the register write cycle.
+  kill_with_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_kill_write_valid |-> write_valid);
+  session_mask_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_kill_write_valid && regs_kill_write_level == KILL_SESSION |-> !$isunknown(
+      regs_kill_write_mask
+  ));
   // verilator lint_on SYNCASYNCNET
 
 endmodule
