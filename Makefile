@@ -31,9 +31,9 @@ elab: $(addprefix elab-,SMALL FULL)
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab_$*.log -p "read_slang $(call slang_define,$*) \
-	  $$(sed 's/^/ /' $(RTL_F) | tr '\n' ' ') ; read_verilog -lib $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.sv \
-	  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v ; \
+	yosys -q -l $(BUILD)/elab/elab_$*.log -p "read_verilog -sv -lib $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.sv ; \
+	  read_liberty -lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib ; \
+	  read_slang $(call slang_define,$*) $$(tr '\n' ' ' < $(RTL_F)) --top erd_gate ; \
 	  hierarchy -check -top erd_gate ; proc ; opt_clean ; check -assert ; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 	@echo "elab $*: passed"
@@ -58,6 +58,17 @@ unit-test:
 
 top-test:
 	@$(MAKE) --no-print-directory -f dv/tests/tests.mk BUILD=$(BUILD) JOBS=$(JOBS)
+
+# COVERAGE
+.PHONY: coverage
+coverage:
+	@$(MAKE) --no-print-directory -f dv/tests/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS)
+
+# MUTANTS
+# Each row builds on its own copy with two compile jobs, so JOBS/2 rows run at a time.
+.PHONY: mutants
+mutants:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh
 
 # OUTSIDE CI
 synth:
