@@ -78,6 +78,7 @@ pnr:
 	$(MAKE) -C syn pnr FLOW_HOME=$(FLOW_HOME)
 
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -71,6 +71,11 @@ module erd_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !pop_valid);
   filled_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) !empty |-> pop_valid);
+  ready_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_ready == (expected_queue.size() != DEPTH));
+  valid_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == !expected_empty);
 
   // COUNTS
   count_sum_a :
