@@ -1,0 +1,64 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+FLOW_HOME ?= /opt/orfs/flow
+WORK_HOME ?= $(CURDIR)/../build/syn
+ERD_ROOT := $(abspath $(CURDIR)/..)
+
+# Other builds share the machine, so the flow gets at most four threads.
+NUM_CORES ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
+
+FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
+	NUM_CORES=$(NUM_CORES) WORK_HOME=$(WORK_HOME)
+flow_value = $(shell $(FLOW) ERD_SIZE=$(1) print-$(2) | sed -n 's/^$(2): //p')
+flow_results = $(WORK_HOME)/results/asap7/erd_gate_$(1)/base
+
+.PHONY: synth synth-timing pnr unit-timing
+
+# FULL SIZE
+synth:
+	$(FLOW) ERD_SIZE=FULL synth
+	$(MAKE) --no-print-directory synth-timing SIZE=FULL
+
+SIZE ?= FULL
+synth-timing:
+	@mkdir -p $(WORK_HOME)/reports
+	NETLIST=$(call flow_results,$(SIZE))/1_2_yosys.v TOP=erd_gate SDC_FILE=$(CURDIR)/constraint.sdc \
+	  LIBERTY_FILES="$(call flow_value,$(SIZE),WC_LIB_FILES)" \
+	  sta -no_init -no_splash -threads $(NUM_CORES) -exit $(CURDIR)/report_timing.tcl \
+	  | tee $(WORK_HOME)/reports/erd_gate_$(SIZE)_timing.rpt
+
+# LAYOUT
+pnr:
+	$(FLOW) ERD_SIZE=PNR
+
+# UNIT ESTIMATES
+# Each unit is mapped alone at the test size with an ideal clock, which is quick enough to iterate on.
+UNITS := erd_exposure erd_order_table erd_check_eval erd_notional_mul erd_token_buckets
+UNIT_HOME := $(WORK_HOME)/units
+UNIT_LIBS = $(call flow_value,SMALL,WC_NLDM_LIB_FILES)
+MACRO_LIBS = $(call flow_value,SMALL,ADDITIONAL_LIBS)
+DONT_USE = $(foreach cell,$(call flow_value,SMALL,DONT_USE_CELLS),-dont_use $(cell))
+
+unit-timing: $(addprefix unit-timing-,$(UNITS))
+
+unit-timing-%:
+	@mkdir -p $(UNIT_HOME)/$*
+	printf 'set_driving_cell %s\nset_load %s\n' $(call flow_value,SMALL,ABC_DRIVER_CELL) \
+	  $(call flow_value,SMALL,ABC_LOAD_IN_FF) > $(UNIT_HOME)/$*/abc.constr
+	cd $(ERD_ROOT) && TMPDIR=/tmp yosys -q -l $(UNIT_HOME)/$*/synth.log -p " \
+	  read_liberty -lib $(UNIT_LIBS) $(MACRO_LIBS) ; \
+	  read_slang -D SYNTHESIS -D ERD_SIZE_SMALL --ignore-assertions --top $* $$(tr '\n' ' ' < rtl/erd_gate.f) ; \
+	  setattr -unset init ; \
+	  hierarchy -check -top $* ; \
+	  synth -flatten -noabc -top $* ; \
+	  rename -wire -suffix _reg t:\$$_*DFF* ; \
+	  dfflibmap $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
+	  opt ; \
+	  abc -D 2353 -constr $(UNIT_HOME)/$*/abc.constr $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
+	  opt_clean -purge ; \
+	  tee -o $(UNIT_HOME)/$*/stat.txt stat $(addprefix -liberty ,$(UNIT_LIBS) $(MACRO_LIBS)) ; \
+	  write_verilog -noattr -noexpr $(UNIT_HOME)/$*/netlist.v"
+	NETLIST=$(UNIT_HOME)/$*/netlist.v TOP=$* CLOCK_PERIOD=2353 \
+	  LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
+	  sta -no_init -no_splash -exit $(CURDIR)/report_timing.tcl | tee $(UNIT_HOME)/$*/timing.rpt
