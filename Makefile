@@ -17,7 +17,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timesca
 
 .PHONY: ci lint elab test unit-test top-test synth pnr model clean
 
-ci: lint elab test
+ci: lint elab test formal mutants
 
 # LINT
 lint: $(addprefix lint-,$(SIZES))

@@ -132,7 +132,8 @@ Windows and pacing
 Time is cut into windows of four cycles (phases 0 to 3). Each input stream takes at most one
 transfer start per window: one order first beat, one report beat and one reference price beat. After
 a start, that stream's ``tready`` is low for the rest of the window, except that ``s_order_tready``
-is high in the cycle right after an order's first beat for its second beat. An idle stream whose
+is high in the cycle right after an order's first beat for its second beat (unless the first beat
+had ``tlast`` = 1). An idle stream whose
 window has no start yet has ``tready`` high, unless the egress rule below holds the order stream off.
 One order and one report per window therefore never see backpressure while egress is ready.
 
@@ -203,7 +204,8 @@ Framing rules:
 
 - The beat in the cycle right after a first beat is the second beat. If ``s_order_tvalid`` is low in
   that cycle, the order is truncated and a later beat starts a new order.
-- A first beat with ``tlast`` = 1 is a one-beat record. A second beat with ``tlast`` = 0 is still the
+- A first beat with ``tlast`` = 1 is a one-beat record. It ends there, ``s_order_tready`` is low in the
+  next cycle, and a later beat starts a new order. A second beat with ``tlast`` = 0 is still the
   second beat.
 - A truncated order, a one-beat record, a second beat without ``tlast``, and a kind other than 0x4F
   are framing errors (reason FRAMING).
@@ -982,8 +984,9 @@ and the next record written has the gap flag set. The gate never waits for the a
    * - 511:416
      - credit used after
 
-The worst-case position is net + open buy for the buy side and open sell - net for the sell side, on
-the side of the order or of the matched entry. Credit used is open notional plus executed notional of
+The worst-case position is net + open buy for the buy side and open sell - net for the sell side. It
+is taken on the side of the entry for a report and for a cancel or replace that matches its entry, and
+on the order's own side otherwise. Credit used is open notional plus executed notional of
 the account. For a rejected order after equals before. For an order rejected with a code from 0x01 to
 0x06, an unmatched or malformed report, and a gate cancel, all four figures are 0.
 

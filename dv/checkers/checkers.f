@@ -1,7 +1,9 @@
 dv/checkers/erd_audit_chk.sv
 dv/checkers/erd_check_eval_chk.sv
+dv/checkers/erd_egress_skid_formal_chk.sv
 dv/checkers/erd_exposure_chk.sv
 dv/checkers/erd_fifo_chk.sv
+dv/checkers/erd_fwd_history_formal_chk.sv
 dv/checkers/erd_ingress_chk.sv
 dv/checkers/erd_order_table_chk.sv
 dv/checkers/erd_rate_kill_chk.sv
@@ -9,10 +11,14 @@ dv/checkers/erd_ref_price_chk.sv
 dv/checkers/erd_ref_tables_chk.sv
 dv/checkers/erd_regs_chk.sv
 dv/checkers/erd_sram_sp_chk.sv
+dv/checkers/erd_verdict_wheel_formal_chk.sv
+dv/checkers/erd_cover.sv
 dv/checkers/erd_bind_audit.sv
 dv/checkers/erd_bind_check.sv
 dv/checkers/erd_bind_config.sv
+dv/checkers/erd_bind_cover.sv
 dv/checkers/erd_bind_exposure.sv
+dv/checkers/erd_bind_formal.sv
 dv/checkers/erd_bind_ingress.sv
 dv/checkers/erd_bind_kill.sv
 dv/checkers/erd_bind_order.sv

@@ -175,10 +175,7 @@ module erd_ingress_chk
     ingress_all_order_w2, ingress_all_order_w3, ingress_all_order_w4, ingress_all_order_w5
   };
   assign report_late = {
-    ingress_all_report_w1,
-    ingress_all_report_w2,
-    ingress_all_report_w3,
-    ingress_all_report_w4
+    ingress_all_report_w1, ingress_all_report_w2, ingress_all_report_w3, ingress_all_report_w4
   };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,8 +299,14 @@ module erd_ingress_chk
       cancel_stall_q |-> kill_ingress_cancel_valid && kill_ingress_cancel_record == cancel_input_q);
 
   // READY IN RESET AND INIT
+  // Checked from the second sampled cycle of a reset, because flops that start in their reset
+  // state see no reset edge in simulation and only clear at the first clock.
+  logic reset_seen_q;
+  initial reset_seen_q = 1'b0;
+  always @(posedge clk) reset_seen_q <= !rst_n;
   ready_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !s_order_tready && !s_report_tready && !s_ref_tready);
+  assert property (@(posedge clk) !rst_n && reset_seen_q
+      |-> !s_order_tready && !s_report_tready && !s_ref_tready);
   ready_first_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !out_of_reset_q |-> !s_order_tready && !s_report_tready && !s_ref_tready);

@@ -86,8 +86,14 @@ module erd_regs_chk
   end
 
   // No port takes a transfer while the block is in reset.
+  // Checked from the second sampled cycle of a reset, because flops that start in their reset
+  // state see no reset edge in simulation and only clear at the first clock.
+  logic reset_seen_q;
+  initial reset_seen_q = 1'b0;
+  always @(posedge clk) reset_seen_q <= !rst_n;
   closed_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  assert property (@(posedge clk) !rst_n && reset_seen_q
+      |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
   // AXI4-LITE HANDSHAKES

@@ -290,9 +290,14 @@ package erd_model_pkg;
     bit any_table_command;
     longint unsigned last_table_command;
 
+    // The 4-state members start unknown, and a simulator that randomizes unknown values would
+    // otherwise enable random sessions.
     function new();
       table_error_exact = 1'b1;
       foreach (table_data_exact[i]) table_data_exact[i] = 1'b1;
+      foreach (shadow_session[i]) shadow_session[i] = '0;
+      foreach (active_session[i]) active_session[i] = '0;
+      foreach (session_bucket[i]) session_bucket[i] = '0;
     endfunction
 
     function erd_model_state clone();
@@ -1017,7 +1022,7 @@ package erd_model_pkg;
       longint unsigned config_read = config_cycle(t0);
       bit [SESSION_INDEX_WIDTH-1:0] session = head.session[SESSION_INDEX_WIDTH-1:0];
       bit framing, bad_field, session_in_range, account_in_range, instrument_in_range;
-      bit is_new, is_cancel, is_replace, sell, exact, accept, reference_from_feed;
+      bit is_new, is_cancel, is_replace, sell, figure_sell, exact, accept, reference_from_feed;
       session_config_t session_config;
       account_row_t account_row;
       instrument_row_t instrument_row;
@@ -1178,10 +1183,14 @@ package erd_model_pkg;
       accept = reason == REASON_NONE;
 
       // FIGURES BEFORE
-      // Figures of an order are on its own side field, also for a cancel or replace.
+      // A cancel or replace that names its entry shows the entry's side, any other order its own.
       record = '0;
+      figure_sell = sell;
+      if (!is_new && match_found && entry.account == head.account &&
+          entry.instrument == head.instrument)
+        figure_sell = entry.side;
       if (reason == REASON_NONE || reason > REASON_UNKNOWN_INSTRUMENT) begin
-        record.position_before = worst_case(sell, net, open_buy, open_sell);
+        record.position_before = worst_case(figure_sell, net, open_buy, open_sell);
         record.credit_before   = credit_used(head.account) [95:0];
       end
 
@@ -1219,7 +1228,7 @@ package erd_model_pkg;
       // FIGURES AFTER
       if (reason == REASON_NONE || reason > REASON_UNKNOWN_INSTRUMENT) begin
         position_values(head.account, head.instrument, net, open_buy, open_sell);
-        record.position_after = accept ? worst_case(sell, net, open_buy, open_sell) :
+        record.position_after = accept ? worst_case(figure_sell, net, open_buy, open_sell) :
             record.position_before;
         record.credit_after = accept ? credit_used(head.account) [95:0] : record.credit_before;
       end

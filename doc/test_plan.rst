@@ -1,0 +1,440 @@
+Test plan
+=========
+
+The gate is verified at the top level by one module-based SystemVerilog testbench (``erd_tb_top``).
+Bus-functional models drive the order, report and reference price streams, sink egress and audit with
+random backpressure, run the AXI4-Lite port and the time of day, and a transaction-level reference
+model written from the specification predicts every verdict, egress record, audit record and counter.
+The scoreboard compares them as they appear. Bound checker modules in ``dv/checkers`` hold the
+concurrent assertions of every unit and run in every test.
+
+A test is a task selected with ``+TEST=<name>``. The suite is the list in ``dv/tests/test_list``, one
+run per line with its seed, and ``make top-test`` runs it on the test build (``ERD_SIZE_SMALL``).
+Every test ends with the same final checks: no record left half sent, every record the model expects
+was seen, all counters read back equal to the model's, and the model found no broken invariant.
+
+Tests
+-----
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus
+   * - smoke
+     - A few accepted and rejected orders, an ack, two fills and an unknown cancel ack
+   * - latency_random
+     - 1,500 random orders with reports and reference updates, 3% framing errors, idle gaps on the
+       sources and 70% egress ready
+   * - full_rate
+     - One order and one report in every window for 4,000 windows with egress ready, and no ingress
+       stall allowed
+   * - skid_backpressure
+     - Egress stalled until the skid buffer is full, then released under random traffic and stalled
+       again under load
+   * - framing
+     - Truncated orders, second beats without ``tlast`` and wrong kinds at every phase, bad types and
+       sides, malformed reports, then random traffic with 20% framing errors
+   * - framing_one_beat
+     - One-beat records at every phase, alone and followed by a beat that becomes their second beat
+   * - reset_traffic
+     - Three resets in the middle of random traffic, one with audit backpressure, and an access on
+       every port in the first cycle out of reset
+   * - static_checks
+     - Directed orders at and one past every static limit: keys, quantity and notional, tick and lot,
+       restricted classes, missing, cleared and stale references, collars in increments and basis
+       points, disabled gate and kills
+   * - kill
+     - Kill bits from AXI4-Lite at every level and from the pin with orders around the kill edge,
+       cancels and replaces of a killed account, an exchange reject of a gate cancel, a second kill
+       during a walk, then a clear and trading again
+   * - reports
+     - Every report type against every request, a fill or cancel ack beside a replace or cancel of
+       the same order in both orders, exchange rejects of replaces and cancels, a cancel ack and a
+       new order with the same key in one cycle, unknown reports, a fill of the old terms while a
+       replace is pending, overfills and random report load
+   * - exposure
+     - Position limits, back-to-back orders on one position with the middle one rejected, credit at
+       and one past the limit, duplicates, full open-order and position sets, replaces up and down
+   * - buckets
+     - Token buckets at exact refill boundaries, at the burst, across a time-of-day wrap and with
+       the time stepping back
+   * - commit
+     - Staging, commits between consecutive orders, commits refused while draining, a full staging
+       bank, state table reads and writes
+   * - audit_stall
+     - Audit sink stalled long enough to drop records, then released
+   * - random_full
+     - Long random run with every traffic type, commits and kills on fixed seeds
+
+Requirements and coverage
+-------------------------
+
+Every requirement below is checked by the scoreboard or the model in the tests named, and reached by
+the cover points named. The cover points are ``cover property`` statements in ``dv/checkers/erd_cover.sv``,
+bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points are written
+``cover_reason_<name>``, one per code from 0x01 to 0x2C.
+
+.. list-table:: Specification
+   :header-rows: 1
+   :widths: 6 34 20 40
+
+   * - Id
+     - Requirement
+     - Tests
+     - Cover points
+   * - S1
+     - Reset: every ready low and every valid low in reset and for two cycles after, everything in
+       flight ends, init clears the tables, table commands and COMMIT refused until init is done,
+       streams open in the cycle after init
+     - reset_traffic, smoke
+     - cover_reset_mid_traffic, cover_reset_mid_egress_record, cover_register_first_cycle,
+       cover_order_first_open_cycle, cover_report_first_open_cycle
+   * - S2
+     - Windows: one transfer start per stream and window, the second beat in the cycle after the
+       first, no backpressure at one order and one report per window
+     - full_rate, latency_random
+     - cover_order_report_same_cycle, cover_order_last_phase, cover_full_rate_run
+   * - S3
+     - Order framing errors and bad fields, each order with exactly one verdict
+     - framing, framing_one_beat
+     - cover_order_one_beat, cover_order_truncated, cover_order_second_without_last,
+       cover_order_wrong_kind, cover_reason_framing, cover_reason_bad_field
+   * - S4
+     - Malformed reports change no state and are counted
+     - framing
+     - cover_report_framing, cover_report_bad_field
+   * - S5
+     - Reference price: an order sees updates of earlier cycles only, clear flag, ignored beats
+     - static_checks, latency_random, random_full
+     - cover_reference_with_order, cover_reference_before_order, cover_reference_clear,
+       cover_reference_ignored, cover_reason_ref_missing, cover_reason_ref_stale
+   * - S6
+     - Egress: every order forwarded whole through a 16-beat skid buffer, missing beats sent as zero,
+       ingress held only when the skid buffer has no room, gate cancels only between records
+     - skid_backpressure, framing, kill
+     - cover_skid_full, cover_gate_cancel_egress, cover_gate_cancel_waiting,
+       cover_verdict_egress_stalled
+   * - S7
+     - Verdict exactly 32 cycles after the first beat, in arrival order, with session, client order
+       id and sequence number
+     - every test
+     - cover_verdict_accept, cover_verdict_egress_stalled, cover_verdict_audit_stalled,
+       cover_verdict_at_commit, cover_verdict_during_walk
+   * - S8
+     - Event order: a report before an order of the same cycle, every event sees the decided effect
+       of all earlier ones, walker visits and state accesses in idle report slots
+     - reports, exposure, random_full
+     - cover_order_report_same_cycle, cover_report_then_order_one_account,
+       cover_order_then_report_one_account, cover_orders_adjacent_one_account,
+       cover_orders_adjacent_one_position, cover_walker_visit_with_order, cover_access_with_order
+   * - S9
+     - Static reasons 0x03 to 0x12 and their priority, with the arithmetic of notional, tick, lot
+       and both collar forms
+     - static_checks
+     - cover_reason_gate_disabled to cover_reason_collar
+   * - S10
+     - Open orders: duplicate, unknown order, cancel pending, replace pending, full set, replace
+       checked on its delta
+     - reports, exposure, random_full
+     - cover_reason_duplicate, cover_reason_unknown_order, cover_reason_cancel_pending,
+       cover_reason_replace_pending, cover_reason_order_set_full
+   * - S11
+     - Report effects on an entry, unknown reports counted, overfills counted
+     - reports, random_full
+     - cover_ack_new, cover_ack_replace, cover_ack_cancel, cover_partial_fill, cover_full_fill,
+       cover_cancel_ack, cover_unsolicited_cancel, cover_reject_new, cover_reject_replace,
+       cover_reject_cancel, cover_report_unknown, cover_report_overfill
+   * - S12
+     - Position and credit checks, position set full, notional saturation
+     - exposure
+     - cover_reason_position_set_full, cover_reason_short_sell_restricted,
+       cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
+       cover_reason_credit_limit
+   * - S13
+     - Token buckets per session and account, exact fixed-point refill, step back refills nothing
+     - buckets
+     - cover_session_bucket_one_token, cover_session_bucket_one_short,
+       cover_session_bucket_at_burst, cover_account_bucket_one_token,
+       cover_account_bucket_one_short, cover_refill_across_wrap, cover_refill_step_back,
+       cover_reason_session_rate, cover_reason_account_rate
+   * - S14
+     - Kill bits at three levels from AXI4-Lite and the pin, with their exact edge
+     - kill, static_checks
+     - cover_kill_pin, cover_kill_write_global, cover_kill_write_session,
+       cover_kill_write_account, cover_order_killed_at_edge, cover_order_before_kill,
+       cover_reason_kill_global, cover_reason_kill_session, cover_reason_kill_account
+   * - S15
+     - Cancel-all walker: one mark per visit, entries with a cancel in flight left alone, a new lap
+       after an exchange reject of a cancel, a kill during a walk extends it
+     - kill
+     - cover_walker_mark, cover_walker_rewalk, cover_kill_during_walk,
+       cover_kill_cleared_during_walk, cover_walker_visit_with_order, cover_audit_gate_cancel
+   * - S16
+     - Registers and counters, refused commands with SLVERR
+     - smoke (final checks), commit
+     - cover_write_refused
+   * - S17
+     - Shadow commit at a window boundary, drain, staging bank of 64 rows, reads through the banks,
+       state table accesses as events
+     - commit
+     - cover_commit_between_orders, cover_config_read_draining, cover_staging_bank_full,
+       cover_verdict_at_commit, cover_access_with_order
+   * - S18
+     - Audit: one record per verdict, report and gate cancel, drop with the gap flag on the next
+       record, never a wait on the sink
+     - audit_stall, reset_traffic
+     - cover_audit_drop, cover_audit_gap, cover_audit_gate_cancel, cover_verdict_audit_stalled
+
+.. list-table:: Targets, acceptance invariants and corner cases
+   :header-rows: 1
+   :widths: 6 34 20 40
+
+   * - Id
+     - Requirement
+     - Tests
+     - Cover points
+   * - T1
+     - Every verdict at exactly cycle 32, including commits, kills and full report load
+     - every test, full_rate, commit, kill
+     - cover_verdict_at_commit, cover_verdict_during_walk, cover_full_rate_run
+   * - T2
+     - One order and one report every window with no ingress backpressure while egress is ready
+     - full_rate
+     - cover_full_rate_run
+   * - T3
+     - Every order arriving 4 or more cycles after a kill is rejected
+     - kill
+     - cover_order_killed_at_edge, cover_order_before_kill
+   * - A1
+     - Exactly one verdict per order, in order, at cycle 32 (scoreboard)
+     - every test
+     - cover_verdict_accept and the reason cover points
+   * - A2
+     - Each position equals accepted open quantity plus fills minus releases (model ledger, checked
+       after every event)
+     - every test
+     - cover_partial_fill, cover_full_fill, cover_cancel_ack, cover_reject_new
+   * - A3
+     - No accepted order breaches a limit in force (model re-check of every accept)
+     - every test
+     - cover_verdict_accept, cover_commit_between_orders
+   * - C1
+     - Back-to-back orders on one position with the middle one rejected
+     - exposure, random_full
+     - cover_orders_adjacent_one_position, cover_position_middle_rejected
+   * - C2
+     - A fill and a replace of one order in adjacent slots
+     - reports
+     - cover_fill_then_replace, cover_replace_then_fill
+   * - C3
+     - An epoch commit between consecutive orders
+     - commit
+     - cover_commit_between_orders
+   * - C4
+     - A token bucket at exact refill boundaries and across the time-of-day wrap
+     - buckets
+     - cover_session_bucket_one_token, cover_session_bucket_one_short,
+       cover_account_bucket_one_token, cover_account_bucket_one_short, cover_refill_across_wrap,
+       cover_tod_wrap
+   * - C5
+     - A kill arriving in the middle of a cancel-all walk
+     - kill
+     - cover_kill_during_walk
+
+Cover points
+------------
+
+Most cover points read the gate's ports and the lane records of ``erd_gate``. Lane covers sample at
+phase 0, when the lanes of the window are settled, so they count windows and not cycles. A few points
+need a signal that no gate net carries, and the bind takes it from inside the unit: the skid buffer
+free count (``u_ingress``), the audit drop (``u_audit``), the session bucket level and the refill
+inputs (``u_rate_kill.u_token_buckets``) and the account bucket level (``u_exposure``). A rename
+there breaks the coverage build, which is intended.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Hit when
+   * - cover_verdict_accept
+     - a verdict accepts
+   * - cover_reason_<name>
+     - a verdict rejects with that reason (31 points)
+   * - cover_verdict_egress_stalled
+     - a verdict is given while egress has a beat and no ready
+   * - cover_verdict_audit_stalled
+     - a verdict is given while the audit stream has a beat and no ready
+   * - cover_verdict_at_commit
+     - a verdict is given in the cycle a commit takes effect
+   * - cover_verdict_during_walk
+     - a verdict is given while a walk runs
+   * - cover_order_report_same_cycle
+     - an order first beat and a report arrive in one cycle
+   * - cover_order_last_phase
+     - an order first beat arrives at phase 3, so its second beat opens the next window
+   * - cover_full_rate_run
+     - 16 windows in a row each take an order and a report
+   * - cover_skid_full
+     - the skid buffer has no free entry
+   * - cover_gate_cancel_egress
+     - a gate cancel beat leaves on egress
+   * - cover_gate_cancel_waiting
+     - a gate cancel waits for the end of a client record
+   * - cover_order_one_beat
+     - a first beat carries ``tlast``
+   * - cover_order_truncated
+     - the cycle after a two-beat first beat has no valid beat
+   * - cover_order_second_without_last
+     - a second beat arrives without ``tlast``
+   * - cover_order_wrong_kind
+     - a first beat has a kind other than 0x4F
+   * - cover_report_framing
+     - a report arrives with a wrong kind or without ``tlast``
+   * - cover_report_bad_field
+     - a report arrives with a type above 5 or a request above 2
+   * - cover_reference_with_order
+     - a reference update and an order first beat for one instrument arrive in one cycle
+   * - cover_reference_before_order
+     - an order first beat arrives the cycle after a reference update of its instrument
+   * - cover_reference_clear
+     - a reference update clears its price
+   * - cover_reference_ignored
+     - a reference beat with a wrong kind or an instrument out of range arrives
+   * - cover_report_then_order_one_account
+     - a report and an order of one account share a window, report in sub-slot A
+   * - cover_order_then_report_one_account
+     - the same with the order in sub-slot A
+   * - cover_orders_adjacent_one_account
+     - orders of one account arrive in adjacent windows
+   * - cover_orders_adjacent_one_position
+     - orders of one account and instrument arrive in adjacent windows
+   * - cover_position_middle_rejected
+     - three orders on one position decide in three windows in a row, the first accepted and the
+       second rejected
+   * - cover_fill_then_replace
+     - a fill and a replace of one order share a window, fill in sub-slot A
+   * - cover_replace_then_fill
+     - the same with the replace in sub-slot A
+   * - cover_ack_new, cover_ack_replace, cover_ack_cancel
+     - an exchange ack applies to an entry, answering that request
+   * - cover_partial_fill, cover_full_fill
+     - a fill applies to an entry
+   * - cover_cancel_ack, cover_unsolicited_cancel
+     - a cancel ack or an unsolicited cancel applies to an entry
+   * - cover_reject_new, cover_reject_replace, cover_reject_cancel
+     - an exchange reject applies to an entry, answering that request
+   * - cover_report_unknown
+     - a well-formed report matches no entry
+   * - cover_report_overfill
+     - a fill above the live leaves applies
+   * - cover_kill_pin
+     - ``kill_pin`` rises
+   * - cover_kill_write_global, cover_kill_write_session, cover_kill_write_account
+     - a register write sets a kill bit at that level
+   * - cover_order_killed_at_edge
+     - an order arrives in the last cycle before a kill bit covering it is set, and is killed
+   * - cover_order_before_kill
+     - an order arrives two cycles before the first kill bit is set, and is not killed
+   * - cover_kill_during_walk
+     - a kill bit goes from 0 to 1 while a walk runs
+   * - cover_kill_cleared_during_walk
+     - a kill bit is cleared while a walk runs
+   * - cover_walker_mark
+     - a walker visit marks an entry
+   * - cover_walker_rewalk
+     - an exchange reject of a cancel asks the walker for another lap
+   * - cover_walker_visit_with_order
+     - a walker visit and an order share a window
+   * - cover_session_bucket_one_token
+     - a new order or replace finds exactly one token in its session bucket after the refill
+   * - cover_session_bucket_one_short
+     - the same with one fraction unit less than a token
+   * - cover_session_bucket_at_burst
+     - a session bucket refills to exactly its burst
+   * - cover_account_bucket_one_token, cover_account_bucket_one_short
+     - the same two cases for the account bucket
+   * - cover_refill_across_wrap
+     - a refill's time of day is numerically below the bucket time but less than 2^63 ahead of it
+   * - cover_refill_step_back
+     - a refill sees the time of day step back (elapsed of 2^63 or more)
+   * - cover_tod_wrap
+     - ``tod_ns`` wraps through zero
+   * - cover_commit_between_orders
+     - orders in adjacent windows read different epochs
+   * - cover_config_read_draining
+     - an order reads its configuration while the active bank drains
+   * - cover_staging_bank_full
+     - a staging command is refused because the bank is full
+   * - cover_write_refused
+     - an AXI4-Lite write is answered with SLVERR
+   * - cover_access_with_order
+     - a state table access and an order share a window
+   * - cover_audit_drop
+     - an audit record is dropped
+   * - cover_audit_gap
+     - an audit record leaves with the gap flag set
+   * - cover_audit_gate_cancel
+     - a gate cancel audit record leaves
+   * - cover_reset_mid_traffic
+     - ``rst_n`` falls while a lane holds an event
+   * - cover_reset_mid_egress_record
+     - ``rst_n`` falls between the two beats of an egress record
+   * - cover_register_first_cycle
+     - an AXI4-Lite address is taken in the first cycle the port is ready after reset
+   * - cover_order_first_open_cycle, cover_report_first_open_cycle
+     - an order first beat or a report is taken in the cycle the streams open
+
+Coverage measurement
+--------------------
+
+``make coverage`` builds the testbench of ``make top-test`` again with ``--coverage-line`` and
+``--coverage-user`` and the two cover files, runs every line of ``dv/tests/test_list`` on it with its
+own seed, and merges the data files of the passing runs with ``verilator_coverage``. A run that fails
+is not counted, and the target fails while any run not marked known fails.
+
+Only points in ``rtl/`` are counted. The testbench, the checkers, the model and the RAM models in
+``dv/`` are left out. The figures are counted as follows.
+
+- Lines are the lcov line records that ``verilator_coverage --write-info`` makes from the line
+  points. A line is covered when a point on it was hit. Continuous assignments carry no point, so
+  the line figure covers procedural blocks and functions only.
+- Branches are the arm points of every ``if`` and ``case``, the ``else`` and ``default`` arms
+  included. Verilator has no separate branch switch. Its line coverage gives each arm its own point,
+  typed ``branch`` when both arms sit on one line and ``line`` with the comment ``if``, ``else``,
+  ``elsif`` or ``case`` otherwise. The conditional operator is not a branch in this count.
+- Points of one module are merged over its instances with the same parameters. A module built with
+  several parameter sets has points for each set, so its lines count once but its arms count once
+  per set.
+
+The target fails below 90% of lines or 90% of branches, when a cover point of this plan was never hit,
+or when the number of cover points in the data differs from the number in ``erd_cover.sv``. It
+prints the table by unit and every cover point with its count, and leaves the uncovered lines and
+branches in ``uncovered.txt`` and annotated sources in ``annotated/`` under the coverage build folder.
+
+Exclusions are entries ``file:line:word`` in ``EXCLUDE`` of ``dv/tests/coverage.mk``. The word must
+still be on that line, or the target fails, so an exclusion cannot silently move to other code. Every
+exclusion is listed here with its reason.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lines
+     - Reason
+   * - ``erd_audit.sv`` 59 to 60 (``counter_slot``)
+     - Constant function. It is called only in localparam declarations, so it runs during
+       elaboration and never in simulation.
+   * - ``erd_check_eval.sv`` 50 to 51 (``flag_set``)
+     - Constant function, as above
+   * - ``erd_dadda_tree.sv`` 12 to 30 (``dadda_target``, ``level_count``, ``height_after``)
+     - Constant functions that size the tree, as above
+   * - ``erd_notional_mul.sv`` 85 to 102 (``scale_term_count``, ``scale_term_shift``)
+     - Constant functions that place the basis-point scale terms, as above
+
+Results
+-------
+
+RESULTS_PLACEHOLDER

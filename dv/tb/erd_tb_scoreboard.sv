@@ -1,0 +1,377 @@
+module erd_tb_scoreboard
+  import erd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         m_egress_tvalid,
+    input logic                         m_egress_tready,
+    input logic [       BEAT_WIDTH-1:0] m_egress_tdata,
+    input logic                         m_egress_tlast,
+    input logic [EGRESS_USER_WIDTH-1:0] m_egress_tuser,
+
+    input logic                           verdict_valid,
+    input logic                           verdict_accept,
+    input logic [       REASON_WIDTH-1:0] verdict_reason,
+    input logic [SESSION_FIELD_WIDTH-1:0] verdict_session,
+    input logic [         COID_WIDTH-1:0] verdict_client_order_id,
+    input logic [     SEQUENCE_WIDTH-1:0] verdict_sequence,
+
+    input logic                  m_audit_tvalid,
+    input logic                  m_audit_tready,
+    input logic [BEAT_WIDTH-1:0] m_audit_tdata,
+    input logic                  m_audit_tlast,
+
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp
+);
+  import erd_tb_pkg::*;
+
+  typedef bit [SESSION_FIELD_WIDTH+COID_WIDTH-1:0] cancel_key_t;
+
+  // EGRESS RECORD ASSEMBLY
+  bit egress_mid;
+  logic [BEAT_WIDTH-1:0] egress_beat0;
+  logic [EGRESS_USER_WIDTH-1:0] egress_user0;
+  bit egress_hold;  // previous cycle had tvalid high without tready
+  logic [BEAT_WIDTH+EGRESS_USER_WIDTH:0] egress_held;
+  longint unsigned next_cancel_sequence;
+  cancel_key_t egress_cancel_key[int unsigned];  // by gate cancel sequence number
+
+  // AUDIT RECORD ASSEMBLY
+  bit audit_mid;
+  logic [BEAT_WIDTH-1:0] audit_beat0;
+  bit audit_hold;
+  logic [BEAT_WIDTH:0] audit_held;
+  bit audit_backpressured;  // any cycle with tvalid high and tready low since reset
+  bit cancel_gap_since_record;  // a gate cancel record with gap set came after the last record
+  cancel_key_t audit_cancel_key[int unsigned];
+
+  order_beat0_t order_heads[int unsigned];  // by order sequence number, for messages
+
+  function automatic void clear_on_reset();
+    egress_mid = 1'b0;
+    egress_hold = 1'b0;
+    audit_mid = 1'b0;
+    audit_hold = 1'b0;
+    audit_backpressured = 1'b0;
+    cancel_gap_since_record = 1'b0;
+    next_cancel_sequence = 0;
+    egress_cancel_key.delete();
+    audit_cancel_key.delete();
+    order_heads.delete();
+    audit_records_missing = 0;
+    audit_cancels_seen = 0;
+    audit_unexplained_gaps = 0;
+    gate_cancels_seen = 0;
+  endfunction
+
+  function automatic string verdict_text(bit accept, logic [7:0] reason, logic [7:0] session,
+                                         logic [63:0] id, logic [31:0] sequence_number);
+    return $sformatf("accept %0b reason %02h session %0d id %016h seq %0d", accept, reason, session,
+                     id, sequence_number);
+  endfunction
+
+  // VERDICTS
+  function automatic void check_verdict();
+    while (model.verdict_q.size() != 0 && model.verdict_q[0].cycle < cycle) begin
+      tb_error($sformatf("missing verdict due at %0d: %s", model.verdict_q[0].cycle, verdict_text(
+                         model.verdict_q[0].accept, model.verdict_q[0].reason,
+                         model.verdict_q[0].session, model.verdict_q[0].client_order_id,
+                         model.verdict_q[0].sequence_number)));
+      model.verdict_q.delete(0);
+    end
+
+    if (verdict_valid) begin
+      verdicts_seen++;
+      if (model.verdict_q.size() == 0 || model.verdict_q[0].cycle != cycle) begin
+        tb_error($sformatf("unexpected verdict: %s", verdict_text(
+                           verdict_accept, verdict_reason, verdict_session,
+                           verdict_client_order_id, verdict_sequence)));
+        return;
+      end
+      if ((model.verdict_q[0].exact && (verdict_accept !== model.verdict_q[0].accept ||
+                                        verdict_reason !== model.verdict_q[0].reason)) ||
+          verdict_session !== model.verdict_q[0].session ||
+          verdict_client_order_id !== model.verdict_q[0].client_order_id ||
+          verdict_sequence !== model.verdict_q[0].sequence_number)
+        tb_error($sformatf("verdict mismatch\n  seen     %s\n  expected %s%s", verdict_text(
+                           verdict_accept, verdict_reason, verdict_session,
+                           verdict_client_order_id, verdict_sequence), verdict_text(
+                           model.verdict_q[0].accept, model.verdict_q[0].reason,
+                           model.verdict_q[0].session, model.verdict_q[0].client_order_id,
+                           model.verdict_q[0].sequence_number),
+                           model.verdict_q[0].exact ? "" : " (outcome open)"));
+      else
+        tb_debug($sformatf("verdict %s", verdict_text(
+                           verdict_accept, verdict_reason, verdict_session,
+                           verdict_client_order_id, verdict_sequence)));
+      model.verdict_q.delete(0);
+    end else if (model.verdict_q.size() != 0 && model.verdict_q[0].cycle == cycle) begin
+      tb_error($sformatf("missing verdict: %s", verdict_text(
+                         model.verdict_q[0].accept, model.verdict_q[0].reason,
+                         model.verdict_q[0].session, model.verdict_q[0].client_order_id,
+                         model.verdict_q[0].sequence_number)));
+      model.verdict_q.delete(0);
+    end
+  endfunction
+
+  // EGRESS
+  function automatic void check_gate_cancel(logic [BEAT_WIDTH-1:0] beat0,
+                                            logic [BEAT_WIDTH-1:0] beat1,
+                                            logic [EGRESS_USER_WIDTH-1:0] user);
+    order_beat0_t cancel;
+    cancel_key_t key;
+    egress_user_t fields;
+    cancel = beat0;
+    fields = user;
+    key = {cancel.session, cancel.client_order_id};
+    gate_cancels_seen++;
+    if (fields.sequence_number != SEQUENCE_WIDTH'(next_cancel_sequence))
+      tb_error($sformatf("gate cancel sequence %0d, expected %0d", fields.sequence_number,
+                         next_cancel_sequence));
+    next_cancel_sequence++;
+    if (beat1 != '0) tb_error("gate cancel beat 1 is not zero");
+    if (cancel.kind != KIND_ORDER || cancel.order_type != ORDER_CANCEL || cancel.client_data != '0
+        || cancel.side > SIDE_SELL)
+      tb_error($sformatf("malformed gate cancel beat 0 %064h", beat0));
+    if (!model.gate_cancel_seen(beat0, beat1, user))
+      tb_error($sformatf("gate cancel of session %0d id %016h not allowed by the model (seq %0d)",
+                         cancel.session, cancel.client_order_id, fields.sequence_number));
+    egress_cancel_key[fields.sequence_number] = key;
+    if (audit_cancel_key.exists(fields.sequence_number) &&
+        audit_cancel_key[fields.sequence_number] != key)
+      tb_error($sformatf("gate cancel %0d names another order on egress than on audit",
+                         fields.sequence_number));
+  endfunction
+
+  function automatic void check_egress_record(logic [BEAT_WIDTH-1:0] beat0,
+                                              logic [BEAT_WIDTH-1:0] beat1,
+                                              logic [EGRESS_USER_WIDTH-1:0] user);
+    egress_records_seen++;
+    if (user[0]) begin
+      check_gate_cancel(beat0, beat1, user);
+      return;
+    end
+    order_heads[user[32:1]] = beat0;
+    if (model.egress_q.size() == 0) begin
+      tb_error($sformatf("unexpected egress record seq %0d beat0 %064h", user[32:1], beat0));
+      return;
+    end
+    if (beat0 !== model.egress_q[0].beat0 || beat1 !== model.egress_q[0].beat1 ||
+        user !== model.egress_q[0].tuser)
+      tb_error($sformatf(
+               "egress mismatch\n  seen     tuser %09h\n    %064h\n    %064h\n  expected tuser %09h\n    %064h\n    %064h",
+               user, beat0, beat1, model.egress_q[0].tuser, model.egress_q[0].beat0,
+               model.egress_q[0].beat1));
+    model.egress_q.delete(0);
+  endfunction
+
+  function automatic void watch_egress();
+    if (egress_hold && !(m_egress_tvalid &&
+                         {m_egress_tlast, m_egress_tuser, m_egress_tdata} === egress_held))
+      tb_error("egress beat changed or withdrawn before it was taken");
+    egress_hold = m_egress_tvalid && !m_egress_tready;
+    egress_held = {m_egress_tlast, m_egress_tuser, m_egress_tdata};
+
+    if (!(m_egress_tvalid && m_egress_tready)) return;
+    if (!egress_mid) begin
+      if (m_egress_tlast) tb_error("egress record of one beat");
+      egress_beat0 = m_egress_tdata;
+      egress_user0 = m_egress_tuser;
+      egress_mid = 1'b1;
+    end else begin
+      if (!m_egress_tlast) tb_error("egress record longer than two beats");
+      if (m_egress_tuser !== egress_user0) tb_error("egress tuser differs between the two beats");
+      check_egress_record(egress_beat0, m_egress_tdata, egress_user0);
+      egress_mid = 1'b0;
+    end
+  endfunction
+
+  // AUDIT
+  // Where the model leaves the outcome open, only the identity of the record is compared.
+  function automatic bit same_record(audit_record_t seen, audit_record_t expected, bit exact);
+    seen.gap = 1'b0;
+    expected.gap = 1'b0;
+    if (!exact) begin
+      seen.reason = '0;
+      expected.reason = '0;
+      seen.position_after = '0;
+      expected.position_after = '0;
+      seen.credit_after = '0;
+      expected.credit_after = '0;
+    end
+    return seen === expected;
+  endfunction
+
+  function automatic string audit_text(audit_record_t record);
+    return $sformatf(
+        "kind %0d gap %0b reason %02h type %0d request %0d session %0d account %0d instrument %0d id %016h seq %0d epoch %0d tod %0d position %0d -> %0d credit %0d -> %0d",
+        record.kind, record.gap, record.reason, record.event_type, record.request, record.session,
+        record.account, record.instrument, record.client_order_id, record.sequence_number,
+        record.epoch, record.timestamp, longint'($signed(record.position_before)),
+        longint'($signed(record.position_after)), record.credit_before, record.credit_after);
+  endfunction
+
+  function automatic string position_text(audit_record_t record);
+    longint net;
+    longint unsigned open_buy;
+    longint unsigned open_sell;
+    order_entry_t entry;
+    string text;
+    text = "";
+    if (record.kind == AUDIT_VERDICT && order_heads.exists(record.sequence_number))
+      text = $sformatf("\n  order side %0d", order_heads[record.sequence_number].side);
+    if (model.get_order(8'(record.session), record.client_order_id, entry))
+      text = {text, $sformatf("\n  model entry now: account %0d instrument %0d side %0d",
+                              entry.account, entry.instrument, entry.side)};
+    if (!model.get_position(record.account, record.instrument, net, open_buy, open_sell))
+      return {text, "\n  model has no position entry"};
+    return {text, $sformatf("\n  model position now: net %0d open buy %0d open sell %0d", net,
+                            open_buy, open_sell)};
+  endfunction
+
+  function automatic void check_audit_cancel(audit_record_t record);
+    cancel_key_t key;
+    key = {8'(record.session), record.client_order_id};
+    audit_cancels_seen++;
+    if (record.gap) cancel_gap_since_record = 1'b1;
+    if (!model.gate_cancel_audit_ok(record))
+      tb_error($sformatf("gate cancel audit record not allowed by the model: %s", audit_text(
+                         record)));
+    if (audit_cancel_key.exists(record.sequence_number))
+      tb_error($sformatf("second audit record of gate cancel %0d", record.sequence_number));
+    audit_cancel_key[record.sequence_number] = key;
+    if (egress_cancel_key.exists(record.sequence_number) &&
+        egress_cancel_key[record.sequence_number] != key)
+      tb_error($sformatf("gate cancel %0d names another order on audit than on egress",
+                         record.sequence_number));
+  endfunction
+
+  function automatic void check_audit_record(audit_record_t record);
+    int match;
+    audit_records_seen++;
+    if (record.kind == AUDIT_CANCEL) begin
+      check_audit_cancel(record);
+      return;
+    end
+    if (record.kind == AUDIT_ACCESS) begin
+      tb_error($sformatf("audit record of kind 3: %s", audit_text(record)));
+      return;
+    end
+
+    match = -1;
+    if (!audit_backpressured) begin
+      if (model.audit_q.size() != 0) match = 0;
+    end else begin
+      for (int index = 0; index < model.audit_q.size(); index++) begin
+        if (same_record(record, model.audit_q[index], model.audit_exact_q[index])) begin
+          match = index;
+          break;
+        end
+      end
+    end
+
+    if (match < 0) begin
+      tb_error($sformatf("unexpected audit record: %s", audit_text(record)));
+      return;
+    end
+    if (!same_record(record, model.audit_q[match], model.audit_exact_q[match]))
+      tb_error($sformatf("audit mismatch\n  seen     %s\n  expected %s%s", audit_text(record),
+                         audit_text(model.audit_q[match]), position_text(record)));
+
+    if (match != 0) begin
+      if (!record.gap && !cancel_gap_since_record)
+        tb_error($sformatf("%0d audit records missing before one without gap: %s", match,
+                           audit_text(record)));
+      audit_records_missing += match;
+    end else if (record.gap) begin
+      if (!audit_backpressured) tb_error($sformatf("gap without a drop: %s", audit_text(record)));
+      else audit_unexplained_gaps++;
+    end
+    for (int index = 0; index <= match; index++) begin
+      model.audit_q.delete(0);
+      model.audit_exact_q.delete(0);
+    end
+    cancel_gap_since_record = 1'b0;
+  endfunction
+
+  function automatic void watch_audit();
+    if (audit_hold && !(m_audit_tvalid && {m_audit_tlast, m_audit_tdata} === audit_held))
+      tb_error("audit beat changed or withdrawn before it was taken");
+    audit_hold = m_audit_tvalid && !m_audit_tready;
+    audit_held = {m_audit_tlast, m_audit_tdata};
+    if (m_audit_tvalid && !m_audit_tready) audit_backpressured = 1'b1;
+
+    if (!(m_audit_tvalid && m_audit_tready)) return;
+    if (!audit_mid) begin
+      if (m_audit_tlast) tb_error("audit record of one beat");
+      audit_beat0 = m_audit_tdata;
+      audit_mid = 1'b1;
+    end else begin
+      if (!m_audit_tlast) tb_error("audit record longer than two beats");
+      check_audit_record({m_audit_tdata, audit_beat0});
+      audit_mid = 1'b0;
+    end
+  endfunction
+
+  // AXI4-LITE RESPONSES
+  function automatic void watch_axil();
+    if (s_axil_bvalid && s_axil_bready) begin
+      if (write_expect_q.size() == 0) begin
+        tb_error("write response without a write");
+      end else begin
+        if (write_expect_q[0].exact && s_axil_bresp !== write_expect_q[0].resp)
+          tb_error($sformatf("write %03h = %08h: response %0d, expected %0d",
+                             write_expect_q[0].addr, write_expect_q[0].data, s_axil_bresp,
+                             write_expect_q[0].resp));
+        void'(write_expect_q.pop_front());
+      end
+    end
+    if (s_axil_rvalid && s_axil_rready) begin
+      if (read_expect_q.size() == 0) begin
+        tb_error("read response without a read");
+      end else begin
+        if (s_axil_rresp !== read_expect_q[0].resp)
+          tb_error($sformatf("read %03h: response %0d, expected %0d", read_expect_q[0].addr,
+                             s_axil_rresp, read_expect_q[0].resp));
+        else if (read_expect_q[0].exact && s_axil_rdata !== read_expect_q[0].data)
+          tb_error($sformatf("read %03h: %08h, expected %08h", read_expect_q[0].addr, s_axil_rdata,
+                             read_expect_q[0].data));
+        void'(read_expect_q.pop_front());
+      end
+    end
+  endfunction
+
+  // OUTPUTS IN RESET
+  localparam int unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
+  int unsigned reset_tail;
+
+  always @(posedge clk) begin
+    if (!rst_n || reset_tail != 0) begin
+      if (!rst_n) begin
+        clear_on_reset();
+        reset_tail = RESET_TAIL;
+      end else begin
+        reset_tail--;
+      end
+      // Not at the first edge after power-up: a reset derived inside the gate can start at 0 with
+      // no falling edge, so the simulator clears its flops only at that edge.
+      if (cycle != 0 &&
+          (verdict_valid || m_egress_tvalid || m_audit_tvalid || s_axil_bvalid || s_axil_rvalid))
+        tb_error("output valid while in reset");
+    end else if (cycle != 0) begin
+      // A clock that starts high gives an edge at time 0, before the reset has reached the flops.
+      check_verdict();
+      watch_egress();
+      watch_audit();
+      watch_axil();
+    end
+  end
+
+endmodule

@@ -1,0 +1,344 @@
+`timescale 1ns / 1ps
+
+module erd_tb_top;
+  import erd_pkg::*;
+  import erd_tb_pkg::*;
+
+  localparam realtime HALF_PERIOD = 1ns;
+
+  // CLOCK AND RESET
+  // The first rising edge is at 2 ns and rst_n falls at 1 ns, so the asynchronous flops see a
+  // real falling edge before any clock edge.
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b1;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // GATE PORTS
+  logic [TOD_WIDTH-1:0] tod_ns;
+  logic kill_pin;
+
+  logic s_order_tvalid;
+  logic s_order_tready;
+  logic [BEAT_WIDTH-1:0] s_order_tdata;
+  logic s_order_tlast;
+
+  logic s_report_tvalid;
+  logic s_report_tready;
+  logic [BEAT_WIDTH-1:0] s_report_tdata;
+  logic s_report_tlast;
+
+  logic s_ref_tvalid;
+  logic s_ref_tready;
+  logic [REF_BEAT_WIDTH-1:0] s_ref_tdata;
+  logic s_ref_tlast;
+
+  logic m_egress_tvalid;
+  logic m_egress_tready;
+  logic [BEAT_WIDTH-1:0] m_egress_tdata;
+  logic m_egress_tlast;
+  logic [EGRESS_USER_WIDTH-1:0] m_egress_tuser;
+
+  logic verdict_valid;
+  logic verdict_accept;
+  logic [REASON_WIDTH-1:0] verdict_reason;
+  logic [SESSION_FIELD_WIDTH-1:0] verdict_session;
+  logic [COID_WIDTH-1:0] verdict_client_order_id;
+  logic [SEQUENCE_WIDTH-1:0] verdict_sequence;
+
+  logic m_audit_tvalid;
+  logic m_audit_tready;
+  logic [BEAT_WIDTH-1:0] m_audit_tdata;
+  logic m_audit_tlast;
+
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [REG_ADDR_WIDTH-1:0] s_axil_awaddr;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [REG_ADDR_WIDTH-1:0] s_axil_araddr;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  // DESIGN
+  erd_gate u_gate (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tod_ns                 (tod_ns),
+      .kill_pin               (kill_pin),
+      .s_order_tvalid         (s_order_tvalid),
+      .s_order_tready         (s_order_tready),
+      .s_order_tdata          (s_order_tdata),
+      .s_order_tlast          (s_order_tlast),
+      .s_report_tvalid        (s_report_tvalid),
+      .s_report_tready        (s_report_tready),
+      .s_report_tdata         (s_report_tdata),
+      .s_report_tlast         (s_report_tlast),
+      .s_ref_tvalid           (s_ref_tvalid),
+      .s_ref_tready           (s_ref_tready),
+      .s_ref_tdata            (s_ref_tdata),
+      .m_egress_tvalid        (m_egress_tvalid),
+      .m_egress_tready        (m_egress_tready),
+      .m_egress_tdata         (m_egress_tdata),
+      .m_egress_tlast         (m_egress_tlast),
+      .m_egress_tuser         (m_egress_tuser),
+      .verdict_valid          (verdict_valid),
+      .verdict_accept         (verdict_accept),
+      .verdict_reason         (verdict_reason),
+      .verdict_session        (verdict_session),
+      .verdict_client_order_id(verdict_client_order_id),
+      .verdict_sequence       (verdict_sequence),
+      .m_audit_tvalid         (m_audit_tvalid),
+      .m_audit_tready         (m_audit_tready),
+      .m_audit_tdata          (m_audit_tdata),
+      .m_audit_tlast          (m_audit_tlast),
+      .s_axil_awvalid         (s_axil_awvalid),
+      .s_axil_awready         (s_axil_awready),
+      .s_axil_awaddr          (s_axil_awaddr),
+      .s_axil_wvalid          (s_axil_wvalid),
+      .s_axil_wready          (s_axil_wready),
+      .s_axil_wdata           (s_axil_wdata),
+      .s_axil_wstrb           (s_axil_wstrb),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_arvalid         (s_axil_arvalid),
+      .s_axil_arready         (s_axil_arready),
+      .s_axil_araddr          (s_axil_araddr),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  erd_tod_model u_tod (
+      .clk   (clk),
+      .tod_ns(tod_ns)
+  );
+
+  erd_axis_source #(
+      .WIDTH(BEAT_WIDTH),
+      .NAME ("order")
+  ) u_order_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_order_tvalid),
+      .tready(s_order_tready),
+      .tdata (s_order_tdata),
+      .tlast (s_order_tlast)
+  );
+
+  erd_axis_source #(
+      .WIDTH(BEAT_WIDTH),
+      .NAME ("report")
+  ) u_report_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_report_tvalid),
+      .tready(s_report_tready),
+      .tdata (s_report_tdata),
+      .tlast (s_report_tlast)
+  );
+
+  // The reference stream has no tlast; the source's own is left unconnected at the gate.
+  erd_axis_source #(
+      .WIDTH(REF_BEAT_WIDTH),
+      .NAME ("reference")
+  ) u_ref_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_ref_tvalid),
+      .tready(s_ref_tready),
+      .tdata (s_ref_tdata),
+      .tlast (s_ref_tlast)
+  );
+
+  erd_axis_sink #(
+      .WIDTH(BEAT_WIDTH),
+      .NAME ("egress")
+  ) u_egress_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_egress_tvalid),
+      .tready(m_egress_tready),
+      .tdata (m_egress_tdata),
+      .tlast (m_egress_tlast)
+  );
+
+  erd_axis_sink #(
+      .WIDTH(BEAT_WIDTH),
+      .NAME ("audit")
+  ) u_audit_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_audit_tvalid),
+      .tready(m_audit_tready),
+      .tdata (m_audit_tdata),
+      .tlast (m_audit_tlast)
+  );
+
+  erd_axil_master u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  // MONITOR AND SCOREBOARD
+  erd_tb_monitor u_monitor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tod_ns         (tod_ns),
+      .kill_pin       (kill_pin),
+      .s_order_tvalid (s_order_tvalid),
+      .s_order_tready (s_order_tready),
+      .s_order_tdata  (s_order_tdata),
+      .s_order_tlast  (s_order_tlast),
+      .s_report_tvalid(s_report_tvalid),
+      .s_report_tready(s_report_tready),
+      .s_report_tdata (s_report_tdata),
+      .s_report_tlast (s_report_tlast),
+      .s_ref_tvalid   (s_ref_tvalid),
+      .s_ref_tready   (s_ref_tready),
+      .s_ref_tdata    (s_ref_tdata),
+      .m_egress_tvalid(m_egress_tvalid),
+      .m_egress_tready(m_egress_tready),
+      .m_egress_tuser (m_egress_tuser),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr)
+  );
+
+  erd_tb_scoreboard u_scoreboard (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .m_egress_tvalid        (m_egress_tvalid),
+      .m_egress_tready        (m_egress_tready),
+      .m_egress_tdata         (m_egress_tdata),
+      .m_egress_tlast         (m_egress_tlast),
+      .m_egress_tuser         (m_egress_tuser),
+      .verdict_valid          (verdict_valid),
+      .verdict_accept         (verdict_accept),
+      .verdict_reason         (verdict_reason),
+      .verdict_session        (verdict_session),
+      .verdict_client_order_id(verdict_client_order_id),
+      .verdict_sequence       (verdict_sequence),
+      .m_audit_tvalid         (m_audit_tvalid),
+      .m_audit_tready         (m_audit_tready),
+      .m_audit_tdata          (m_audit_tdata),
+      .m_audit_tlast          (m_audit_tlast),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp)
+  );
+
+  // KILL PIN
+  initial kill_pin = 1'b0;
+
+  // TEST LIBRARY AND TESTS
+`include "erd_tb_lib.svh"
+`include "smoke.svh"
+`include "latency_random.svh"
+`include "full_rate.svh"
+`include "skid_backpressure.svh"
+`include "framing.svh"
+`include "framing_one_beat.svh"
+`include "reset_traffic.svh"
+`include "static_checks.svh"
+`include "kill.svh"
+`include "reports.svh"
+`include "exposure.svh"
+`include "buckets.svh"
+`include "commit.svh"
+`include "audit_stall.svh"
+`include "random_full.svh"
+
+  // WATCHDOG
+  longint unsigned watchdog_cycles;
+
+  initial begin
+    if (!$value$plusargs("TIMEOUT=%d", watchdog_cycles)) watchdog_cycles = 200_000;
+    forever begin
+      @(posedge clk);
+      if (cycle >= watchdog_cycles) begin
+        tb_error($sformatf("watchdog: test still running after %0d cycles", cycle));
+        finish_test();
+      end
+    end
+  end
+
+  // TEST SELECTION
+  initial begin
+    model = new();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    verbose = $test$plusargs("VERBOSE");
+    tb_note($sformatf("running test %s", test_name));
+    case (test_name)
+      "smoke": test_smoke();
+      "latency_random": test_latency_random();
+      "full_rate": test_full_rate();
+      "skid_backpressure": test_skid_backpressure();
+      "framing": test_framing();
+      "framing_one_beat": test_framing_one_beat();
+      "reset_traffic": test_reset_traffic();
+      "static_checks": test_static_checks();
+      "kill": test_kill();
+      "reports": test_reports();
+      "exposure": test_exposure();
+      "buckets": test_buckets();
+      "commit": test_commit();
+      "audit_stall": test_audit_stall();
+      "random_full": test_random_full();
+      default: tb_error($sformatf("no test named %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  wire unused_ok = &{1'b0, s_ref_tlast};
+
+endmodule

@@ -1,0 +1,3 @@
+  task automatic test_audit_stall();
+    tb_error("test not written");
+  endtask

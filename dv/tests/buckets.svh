@@ -1,0 +1,3 @@
+  task automatic test_buckets();
+    tb_error("test not written");
+  endtask

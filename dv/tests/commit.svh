@@ -1,0 +1,3 @@
+  task automatic test_commit();
+    tb_error("test not written");
+  endtask

@@ -1,0 +1,3 @@
+  task automatic test_random_full();
+    tb_error("test not written");
+  endtask

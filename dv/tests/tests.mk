@@ -1,0 +1,43 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/Verd_tb_top
+TEST_LIST := dv/tests/test_list
+RUN_ARGS := +verilator+rand+reset+2
+
+TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+	--x-initial unique --x-assign unique -j $(JOBS) +define+ERD_SIZE_SMALL \
+	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f -Mdir $(TB_DIR) -o Verd_tb_top \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The tests are tasks of one initial block, which Verilator emits as one very large coroutine. It
+# takes about ten minutes to compile with optimization and under a minute without.
+
+.PHONY: all
+
+# A run passes only with its pass line and exit status 0. Lines marked known are reported and
+# counted apart, and do not fail the target. A failed build fails every run.
+all:
+	@mkdir -p $(TB_DIR)
+	@if $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then built=1; \
+	else built=0; echo "FAIL build (see $(TB_DIR)/build.log)"; fi; \
+	pass=0; fail=0; known=0; \
+	while read -r name seed mark rest; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  log=$(TB_DIR)/$$name.$$seed.log; \
+	  ok=0; \
+	  if [ $$built -eq 1 ] && $(TB_BIN) +TEST=$$name $(RUN_ARGS) +verilator+seed+$$seed \
+	       > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log; then ok=1; fi; \
+	  if [ $$ok -eq 1 ]; then \
+	    pass=$$((pass+1)); echo "PASS $$name $$seed"; \
+	    [ "$$mark" = known ] && echo "NOTE $$name $$seed is marked known but passes"; \
+	  elif [ "$$mark" = known ]; then \
+	    known=$$((known+1)); echo "KNOWN $$name $$seed (see $$log)"; \
+	  else \
+	    fail=$$((fail+1)); echo "FAIL $$name $$seed (see $$log)"; \
+	  fi; \
+	done < $(TEST_LIST); \
+	[ $$built -eq 1 ] || fail=$$((fail+1)); \
+	echo "top: $$pass passed, $$fail failed, $$known known failures"; \
+	[ $$fail -eq 0 ]
