@@ -36,7 +36,7 @@ repository. A row that says "no test yet" has none.
      - high
      - Every order writes back its refilled level and arrival time. Only taking the token depends on
        the verdict.
-     - unit test exposure (bucket written by rejected orders); top test buckets is not written yet
+     - unit test exposure (bucket written by rejected orders); top test buckets
    * - DR4
      - A walker visit marked up to four ways, making up to four history entries and audit records in one
        event, which overflowed the history and the audit FIFO.
@@ -56,7 +56,7 @@ repository. A row that says "no test yet" has none.
      - high
      - Reads of configuration tables take the open bank first, then the active bank, then the array.
        Direct writes are refused while a bank drains.
-     - no test yet (top test commit is not written)
+     - top test commit (read-back priority while the active bank drains, direct write and COMMIT refused while draining)
    * - DR7
      - A client cancel arriving after an account kill was accepted.
      - medium
@@ -68,7 +68,7 @@ repository. A row that says "no test yet" has none.
      - medium
      - Reports name the request they answer. Acks and rejects of a replace carry the live terms.
        Only a reject of a new order closes the entry.
-     - unit test order_table (reject of a replace and of a cancel); top test reports, which fails (known)
+     - unit test order_table (reject of a replace and of a cancel); top test reports
    * - DR9
      - The audit record with both position and credit figures needed four beats, so a ready sink lost
        half the records at full load.
@@ -82,13 +82,13 @@ repository. A row that says "no test yet" has none.
      - high
      - An entry keeps live and requested terms and reserves the larger of each until the exchange
        answers. Only one unanswered replace is allowed per order.
-     - order protocol model (make model); top test reports, which fails (known)
+     - order protocol model (make model); top test replace_down (a new buy beside a pending replace down is rejected for the long limit)
    * - SR2
      - A fill of the original terms arriving after an accepted replace down to 10 closed the entry, so
        the later replace reject and fills were unknown and the position was 90 short.
      - high
      - Fills apply to the live terms, and an entry with a pending replace stays until the answer.
-     - order protocol model (make model); unit test order_table (fill with a replace pending)
+     - order protocol model (make model); unit test order_table (fill with a replace pending); top test replace_down (fill of the original terms, then the replace reject, then the rest of the fills all match)
    * - SR3
      - A gate cancel rejected by the exchange left cancel requested set, so no later walk cancelled the
        order again while it kept filling on a killed account.

@@ -282,7 +282,7 @@ there breaks the coverage build, which is intended.
    * - cover_gate_cancel_egress
      - a gate cancel beat leaves on egress
    * - cover_gate_cancel_waiting
-     - a gate cancel waits for the end of a client record
+     - a gate cancel waits behind another one still held for egress
    * - cover_order_one_beat
      - a first beat carries ``tlast``
    * - cover_order_truncated
@@ -391,20 +391,23 @@ Coverage measurement
 --------------------
 
 ``make coverage`` builds the testbench of ``make top-test`` again with ``--coverage-line`` and
-``--coverage-user`` and the two cover files, runs every line of ``dv/tests/test_list`` on it with its
-own seed, and merges the data files of the passing runs with ``verilator_coverage``. A run that fails
+``--coverage-user`` (the cover files come in with ``dv/checkers/checkers.f``), runs every line of
+``dv/tests/test_list`` on it with its own seed, and merges the data files of the passing runs with ``verilator_coverage``. A run that fails
 is not counted, and the target fails while any run not marked known fails.
 
 Only points in ``rtl/`` are counted. The testbench, the checkers, the model and the RAM models in
 ``dv/`` are left out. The figures are counted as follows.
 
-- Lines are the lcov line records that ``verilator_coverage --write-info`` makes from the line
-  points. A line is covered when a point on it was hit. Continuous assignments carry no point, so
-  the line figure covers procedural blocks and functions only.
-- Branches are the arm points of every ``if`` and ``case``, the ``else`` and ``default`` arms
-  included. Verilator has no separate branch switch. Its line coverage gives each arm its own point,
-  typed ``branch`` when both arms sit on one line and ``line`` with the comment ``if``, ``else``,
-  ``elsif`` or ``case`` otherwise. The conditional operator is not a branch in this count.
+- Lines are the lcov line records that ``verilator_coverage --write-info`` makes from these points.
+  A line is covered when a point spanning it was hit. A continuous assignment without a conditional
+  operator carries no point, so the line figure covers procedural code, functions and conditional
+  assignments.
+- Branches are the arm points: both arms of every ``if`` (an ``else`` that is left out included),
+  every ``case`` item including ``default``, and both sides of every conditional operator that
+  Verilator instruments. Verilator has no separate branch switch. Its line coverage types most of
+  these points ``branch`` (comments ``if``, ``else``, ``cond_then``, ``cond_else``) and some
+  ``line`` (comments ``if``, ``else``, ``elsif``, ``case``), and both kinds are counted. The
+  ``block`` points of straight code are lines only.
 - Points of one module are merged over its instances with the same parameters. A module built with
   several parameter sets has points for each set, so its lines count once but its arms count once
   per set.
@@ -433,8 +436,126 @@ exclusion is listed here with its reason.
      - Constant functions that size the tree, as above
    * - ``erd_notional_mul.sv`` 85 to 102 (``scale_term_count``, ``scale_term_shift``)
      - Constant functions that place the basis-point scale terms, as above
+   * - ``erd_regs.sv`` 472 (``default`` of the engine case)
+     - The engine register is reset to IDLE and only ever loaded with one of its five named states,
+       so the default arm cannot be reached.
 
 Results
 -------
 
-RESULTS_PLACEHOLDER
+We ran ``make coverage`` once the top-level suite ran. The test list then held 20 runs. Eighteen
+passed and were measured (smoke, latency_random, skid_backpressure, reset_traffic and kill with two
+seeds each, and full_rate, framing, framing_one_beat, static_checks, reports, exposure, buckets and
+audit_stall with one). The runs of commit and random_full failed, are marked known and are not
+counted.
+
+.. list-table:: Measured coverage
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Figure
+     - Covered
+     - Total
+     - Result
+     - Target
+   * - Lines in ``rtl/``
+     - 1,945
+     - 2,006
+     - 97.0%
+     - 90%
+   * - Branches in ``rtl/``
+     - 1,109
+     - 1,171
+     - 94.7%
+     - 90%
+   * - Cover points
+     - 94
+     - 103
+     - 9 never hit
+     - all hit
+
+The line and branch targets are met, and ``make coverage`` fails on the 9 cover points. Every unit
+not at 100% is listed below with what its uncovered code needs.
+
+.. list-table:: Units below 100%
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Unit
+     - Lines
+     - Branches
+     - Uncovered
+   * - ``erd_regs.sv``
+     - 184/210
+     - 98/118
+     - Reads of CONTROL, the kill registers, REF_MAX_AGE, TABLE_SELECT, TABLE_ROW, TABLE_STATUS and
+       the session words. TABLE_SELECT set to 4 or to the unused ids 6 and 7. READ of a
+       configuration table, WRITE of a state table, and a write with ``wstrb[0]`` low.
+   * - ``erd_ref_tables.sv``
+     - 150/174
+     - 73/92
+     - STAGE commands, the drainer, register reads and order reads of a staged row, READ of the
+       account table
+   * - ``erd_staging_bank.sv``
+     - 18/20
+     - 8/11
+     - Inserting and removing staged rows
+   * - ``erd_order_apply.sv``
+     - 70/76
+     - 22/26
+     - READ and WRITE of the open-order table through the report lane
+   * - ``erd_position_table.sv``
+     - 118/118
+     - 46/48
+     - An access that names its way (state table access to positions)
+   * - ``erd_exposure.sv``
+     - 158/160
+     - 76/78
+     - WRITE and READ of a position row through the table window
+   * - ``erd_exposure_update.sv``
+     - 26/26
+     - 16/22
+     - Open quantity clamped below 0 or above 48 bits, net clamped past 48 bits, open notional
+       clamped below 0 (reachable with rows written through the table window)
+   * - ``erd_exposure_figures.sv``
+     - 14/14
+     - 14/16
+     - An audit figure clamped at the negative limit
+   * - ``erd_report_proc.sv``
+     - 55/55
+     - 24/25
+     - An exchange reject whose request field is above 2
+   * - ``erd_order_table.sv``, ``erd_token_buckets.sv``
+     - 145/146, 92/92
+     - 85/86, 52/54
+     - Taken, but not counted by the tool (see below)
+
+Verilator 5.052 never counts an ``if`` arm whose body is a bare ``return``, because the arm's
+counter is placed after the return. We reproduced this on a four-line function. We keep such arms in
+the count as uncovered rather than exclude them. The ``else`` counts show that the arms at
+``erd_order_table.sv`` 100, ``erd_token_buckets.sv`` 62 and 63 and the positive clamp at
+``erd_exposure_figures.sv`` 95 were taken, while the clamps at ``erd_exposure_update.sv`` 123, 124 and
+132 were not.
+
+.. list-table:: Cover points never hit
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Stimulus that reaches it
+   * - cover_access_with_order
+     - A TABLE_COMMAND READ of the position or open-order table while orders flow
+   * - cover_session_bucket_one_short, cover_account_bucket_one_short
+     - An order whose bucket refills to exactly 2^32 - 1, for example an empty bucket with a rate
+       of 0xFFFFFFFF and 1 ns elapsed
+   * - cover_commit_between_orders, cover_verdict_at_commit
+     - A COMMIT accepted while orders arrive in every window (the commit test, which fails at
+       present, is meant to do this)
+   * - cover_config_read_draining
+     - Orders sent while STATUS.draining is 1, after staging many rows and a COMMIT
+   * - cover_staging_bank_full
+     - A 65th distinct row staged into one bank
+   * - cover_gate_cancel_waiting
+     - A kill of an account with several open orders while egress is stalled
+   * - cover_reference_ignored
+     - A reference beat with a kind other than 0x50 or an instrument of 256 or more

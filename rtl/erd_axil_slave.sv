@@ -12,7 +12,9 @@ module erd_axil_slave #(
     input  logic                  s_axil_wvalid,
     output logic                  s_axil_wready,
     input  logic [          31:0] s_axil_wdata,
-    input  logic [           3:0] s_axil_wstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           3:0] s_axil_wstrb,    // ignored, every write is a whole word
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  s_axil_bvalid,
     input  logic                  s_axil_bready,
     output logic [           1:0] s_axil_bresp,
@@ -56,7 +58,6 @@ module erd_axil_slave #(
   logic                  write_started_q;
   logic [ADDR_WIDTH-1:0] write_address_q;
   logic [          31:0] write_data_q;
-  logic [           3:0] write_strobe_q;
   logic                  bvalid_q;
   logic [           1:0] bresp_q;
   logic                  address_fire;
@@ -72,7 +73,8 @@ module erd_axil_slave #(
   assign write_valid = address_held_q && data_held_q && !write_started_q;
   assign write_address = write_address_q;
   assign write_data = write_data_q;
-  assign write_strobe = write_strobe_q;
+  // Every write is a whole word, so the byte strobes are not used.
+  assign write_strobe = '1;
 
   // Both channels stay closed until the response is taken, which keeps one write in flight.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,10 +105,7 @@ module erd_axil_slave #(
 
   always_ff @(posedge clk) begin
     if (address_fire) write_address_q <= s_axil_awaddr;
-    if (data_fire) begin
-      write_data_q   <= s_axil_wdata;
-      write_strobe_q <= s_axil_wstrb;
-    end
+    if (data_fire) write_data_q <= s_axil_wdata;
   end
 
   assign s_axil_bvalid = bvalid_q;

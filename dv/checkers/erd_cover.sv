@@ -1,4 +1,3 @@
-// Test plan cover points of the gate, bound to erd_gate.
 module erd_cover
   import erd_pkg::*;
 #(

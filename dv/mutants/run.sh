@@ -70,7 +70,7 @@ mutant() {
   rm -rf "$dir"
   mkdir -p "$dir"
   if [ "$test" = top ] || [ ! -f "$out/source/dv/unit/$test.f" ]; then
-    result="not-run	no $test test yet"
+    result="not-run	this runner does not run the $test suite yet"
   elif [ "$(cut -f 1 "$out/baseline-$test/result")" != passed ]; then
     result="not-run	$test test fails without the fault"
   else

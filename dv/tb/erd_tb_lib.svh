@@ -461,27 +461,55 @@
     return send_order(beat0, beat1, framing, idle_before, phase);
   endfunction
 
+  // Reports mostly name orders that the model holds open, so that fills and closes keep the
+  // tables turning over; the model is consulted for stimulus only.
   function automatic int random_report(int phase = ANY_PHASE, int idle_before = 0);
     order_info_t info;
+    order_entry_t entry;
     logic [7:0] report_type;
     logic [7:0] request;
     logic signed [PRICE_WIDTH-1:0] price;
     logic [31:0] quantity;
     report_beat_t beat;
+    bit open;
+    int unsigned draw;
 
     info = recent_or_new();
+    open = 1'b0;
+    for (int tries = 0; tries < 4 && !open; tries++) begin
+      open = model.get_order(8'(info.session), info.id, entry);
+      if (!open) info = recent_or_new();
+    end
+    if (open) begin
+      info.account = entry.account;
+      info.instrument = entry.instrument;
+    end
     if ($urandom_range(99) < traffic.unknown_report_percent) info.id = info.id + 64'd1000;
-    if ($urandom_range(99) < traffic.fill_percent) report_type = 8'($urandom_range(2, 1));
-    else report_type = 8'($urandom_range(5));
-    case (report_type)
-      REPORT_CANCEL_ACK: request = ORDER_CANCEL;
-      REPORT_PARTIAL_FILL, REPORT_FULL_FILL: request = 8'($urandom_range(2));
-      default: request = 8'($urandom_range(2));
-    endcase
-    price = info.price;
-    quantity = info.quantity;
-    if (report_type == REPORT_PARTIAL_FILL)
-      quantity = good_quantity(info.instrument, $urandom_range(2, 1));
+
+    draw = $urandom_range(99);
+    request = ORDER_NEW;
+    if (open && entry.replace_pending) request = ORDER_REPLACE;
+    else if (open && entry.cancel_pending) request = ORDER_CANCEL;
+    price = open ? entry.live.price : info.price;
+    quantity = open ? entry.live.leaves : info.quantity;
+    if (draw < traffic.fill_percent / 2) begin
+      report_type = REPORT_FULL_FILL;
+    end else if (draw < traffic.fill_percent) begin
+      report_type = REPORT_PARTIAL_FILL;
+      quantity = good_quantity(info.instrument, 1);
+    end else if (draw < traffic.fill_percent + 15) begin
+      report_type = request == ORDER_NEW ? REPORT_UNSOLICITED : REPORT_CANCEL_ACK;
+    end else if (draw < traffic.fill_percent + 25) begin
+      report_type = REPORT_ACK;
+      if (request == ORDER_REPLACE) quantity = entry.requested.leaves;
+    end else if (draw < traffic.fill_percent + 32) begin
+      report_type = REPORT_REJECT;
+    end else begin
+      report_type = 8'($urandom_range(5));
+      request = 8'($urandom_range(2));
+    end
+    if (report_type == REPORT_PARTIAL_FILL || report_type == REPORT_FULL_FILL)
+      price = price + PRICE_WIDTH'($urandom_range(4)) - 2;
     beat = make_report(report_type, request, 8'(info.session), 16'(info.account),
                        16'(info.instrument), info.id, price, quantity);
     if ($urandom_range(199) == 0) beat.report_type = 8'($urandom_range(9, 6));

@@ -53,6 +53,7 @@ module erd_tb_scoreboard
   cancel_key_t audit_cancel_key[int unsigned];
 
   order_beat0_t order_heads[int unsigned];  // by order sequence number, for messages
+  logic [REASON_WIDTH:0] verdict_log[int unsigned];  // {accept, reason} by sequence, for tests
 
   function automatic void clear_on_reset();
     egress_mid = 1'b0;
@@ -65,6 +66,7 @@ module erd_tb_scoreboard
     egress_cancel_key.delete();
     audit_cancel_key.delete();
     order_heads.delete();
+    verdict_log.delete();
     audit_records_missing = 0;
     audit_cancels_seen = 0;
     audit_unexplained_gaps = 0;
@@ -89,6 +91,7 @@ module erd_tb_scoreboard
 
     if (verdict_valid) begin
       verdicts_seen++;
+      verdict_log[verdict_sequence] = {verdict_accept, verdict_reason};
       if (model.verdict_q.size() == 0 || model.verdict_q[0].cycle != cycle) begin
         tb_error($sformatf("unexpected verdict: %s", verdict_text(
                            verdict_accept, verdict_reason, verdict_session,
@@ -278,7 +281,12 @@ module erd_tb_scoreboard
     end
 
     if (match < 0) begin
-      tb_error($sformatf("unexpected audit record: %s", audit_text(record)));
+      if (model.audit_q.size() == 0)
+        tb_error($sformatf("unexpected audit record: %s", audit_text(record)));
+      else
+        tb_error($sformatf("unexpected audit record: %s\n  model's next %s (exact %0b)%s",
+                           audit_text(record), audit_text(model.audit_q[0]),
+                           model.audit_exact_q[0], position_text(record)));
       return;
     end
     if (!same_record(record, model.audit_q[match], model.audit_exact_q[match]))
@@ -287,8 +295,10 @@ module erd_tb_scoreboard
 
     if (match != 0) begin
       if (!record.gap && !cancel_gap_since_record)
-        tb_error($sformatf("%0d audit records missing before one without gap: %s", match,
-                           audit_text(record)));
+        tb_error($sformatf(
+                 "%0d audit records missing before one without gap: %s\n  first missing %s (exact %0b)",
+                 match, audit_text(record), audit_text(model.audit_q[0]),
+                 model.audit_exact_q[0]));
       audit_records_missing += match;
     end else if (record.gap) begin
       if (!audit_backpressured) tb_error($sformatf("gap without a drop: %s", audit_text(record)));

@@ -297,6 +297,8 @@ module erd_tb_top;
 `include "commit.svh"
 `include "audit_stall.svh"
 `include "random_full.svh"
+`include "axil_strobes.svh"
+`include "replace_down.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -306,36 +308,138 @@ module erd_tb_top;
     forever begin
       @(posedge clk);
       if (cycle >= watchdog_cycles) begin
-        tb_error($sformatf("watchdog: test still running after %0d cycles", cycle));
+        tb_error($sformatf(
+                 "watchdog: test still running after %0d cycles (sources holding %0d, %0d and %0d beats, %0d verdicts due)",
+                 cycle, u_order_source.items.size(), u_report_source.items.size(),
+                 u_ref_source.items.size(), model.verdict_q.size()));
         finish_test();
       end
     end
   end
 
+  localparam string test_names[17] = '{"replace_down", "smoke", "latency_random", "full_rate", "skid_backpressure", "framing", "framing_one_beat", "reset_traffic", "static_checks", "kill", "reports", "exposure", "buckets", "commit", "audit_stall", "random_full", "axil_strobes"};
+
   // TEST SELECTION
+  // Each test has its own process, so the simulator compiles every test as a function of its own.
+  function automatic bit selected(string name);
+    string requested;
+    if (!$value$plusargs("TEST=%s", requested)) requested = "smoke";
+    return requested == name;
+  endfunction
+
   initial begin
+    bit known;
     model = new();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("VERBOSE");
     tb_note($sformatf("running test %s", test_name));
-    case (test_name)
-      "smoke": test_smoke();
-      "latency_random": test_latency_random();
-      "full_rate": test_full_rate();
-      "skid_backpressure": test_skid_backpressure();
-      "framing": test_framing();
-      "framing_one_beat": test_framing_one_beat();
-      "reset_traffic": test_reset_traffic();
-      "static_checks": test_static_checks();
-      "kill": test_kill();
-      "reports": test_reports();
-      "exposure": test_exposure();
-      "buckets": test_buckets();
-      "commit": test_commit();
-      "audit_stall": test_audit_stall();
-      "random_full": test_random_full();
-      default: tb_error($sformatf("no test named %s", test_name));
-    endcase
+    known = 1'b0;
+    foreach (test_names[index]) if (test_names[index] == test_name) known = 1'b1;
+    if (!known) begin
+      tb_error($sformatf("no test named %s", test_name));
+      finish_test();
+    end
+  end
+
+  initial if (selected("smoke")) begin
+    #0;
+    test_smoke();
+    finish_test();
+  end
+
+  initial if (selected("latency_random")) begin
+    #0;
+    test_latency_random();
+    finish_test();
+  end
+
+  initial if (selected("full_rate")) begin
+    #0;
+    test_full_rate();
+    finish_test();
+  end
+
+  initial if (selected("skid_backpressure")) begin
+    #0;
+    test_skid_backpressure();
+    finish_test();
+  end
+
+  initial if (selected("framing")) begin
+    #0;
+    test_framing();
+    finish_test();
+  end
+
+  initial if (selected("framing_one_beat")) begin
+    #0;
+    test_framing_one_beat();
+    finish_test();
+  end
+
+  initial if (selected("reset_traffic")) begin
+    #0;
+    test_reset_traffic();
+    finish_test();
+  end
+
+  initial if (selected("static_checks")) begin
+    #0;
+    test_static_checks();
+    finish_test();
+  end
+
+  initial if (selected("kill")) begin
+    #0;
+    test_kill();
+    finish_test();
+  end
+
+  initial if (selected("reports")) begin
+    #0;
+    test_reports();
+    finish_test();
+  end
+
+  initial if (selected("replace_down")) begin
+    #0;
+    test_replace_down();
+    finish_test();
+  end
+
+  initial if (selected("exposure")) begin
+    #0;
+    test_exposure();
+    finish_test();
+  end
+
+  initial if (selected("buckets")) begin
+    #0;
+    test_buckets();
+    finish_test();
+  end
+
+  initial if (selected("commit")) begin
+    #0;
+    test_commit();
+    finish_test();
+  end
+
+  initial if (selected("audit_stall")) begin
+    #0;
+    test_audit_stall();
+    finish_test();
+  end
+
+  initial if (selected("random_full")) begin
+    #0;
+    test_random_full();
+    finish_test();
+  end
+
+  initial if (selected("axil_strobes")) begin
+    #0;
+    test_axil_strobes();
     finish_test();
   end
 

@@ -9,15 +9,11 @@ LINE_MIN := 90
 BRANCH_MIN := 90
 COVER_FILE := dv/checkers/erd_cover.sv
 
-# The cover module is added here unless the testbench file list already brings it in.
-COVER_SOURCES := $(if $(shell grep -l 'erd_cover\|checkers\.f' dv/tb/tb.f),,\
-	dv/checkers/erd_cover.sv dv/checkers/erd_bind_cover.sv)
-
 # Built without C++ optimization, like the test build, to keep the compile of the test tasks short.
 COVERAGE_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -j $(JOBS) +define+ERD_SIZE_SMALL \
 	--coverage-line --coverage-user \
-	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f $(COVER_SOURCES) \
+	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f \
 	-Mdir $(COVERAGE_DIR) -o Verd_tb_top -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # EXCLUSIONS
@@ -57,6 +53,9 @@ EXCLUDE := \
 	rtl/erd_notional_mul.sv:98:bit_index \
 	rtl/erd_notional_mul.sv:99:seen \
 	rtl/erd_notional_mul.sv:102:shift
+
+# Default arm of the command engine case, which only ever holds one of its five named states
+EXCLUDE += rtl/erd_regs.sv:472:default
 
 # POINT TABLE
 # Prints type, file, line, comment, hierarchy and count of every point of a coverage data file.
@@ -165,7 +164,7 @@ report:
 	@verilator_coverage --write-info $(COVERAGE_DIR)/rtl.info $(COVERAGE_DIR)/rtl.dat
 	@awk "$$POINTS_AWK" $(COVERAGE_DIR)/rtl.dat > $(COVERAGE_DIR)/rtl_points.txt
 	@rm -rf $(COVERAGE_DIR)/annotated
-	@verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-points \
+	@verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-all --annotate-points \
 	  $(COVERAGE_DIR)/rtl.dat > /dev/null
 	@rm -f $(COVERAGE_DIR)/uncovered.txt; status=0; \
 	echo "RTL coverage (lines and branches, rtl/ only):"; \

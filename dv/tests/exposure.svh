@@ -54,10 +54,8 @@
             pairs_account.size() < 5) begin
           pairs_account.push_back(account_index);
           pairs_instrument.push_back(instrument);
-          if (!instrument_config.exists(instrument)) begin
-            load_instrument(instrument, make_instrument(24'd1, 32'd1, 32'd1));
-            load_reference(instrument, 40'sd500, tod_ns);
-          end
+          load_instrument(instrument, make_instrument(24'd1, 32'd1, 32'd1));
+          load_reference(instrument, 40'sd500, tod_ns);
         end
       end
     end
@@ -115,6 +113,12 @@
 
     // REPLACE UP AND DOWN
     id = exposure_next_id++;
+    void'(send_new(1, 0, 8, 1'b0, id, good_price(8), 32'd2));
+    void'(send_replace(1, 0, 8, 1'b0, id, good_price(8), 32'd20));
+    void'(send_replace(1, 0, 8, 1'b0, id, good_price(8), 32'd3));
+    wait_sources_idle();
+    void'(send_answer(REPORT_ACK, ORDER_REPLACE, 1, 0, 8, id, good_price(8), 32'd20));
+    id = exposure_next_id++;
     void'(send_new(1, 1, 8, 1'b0, id, good_price(8), 32'd2));
     void'(send_replace(1, 1, 8, 1'b0, id, good_price(8), 32'd20));
     void'(send_replace(1, 1, 8, 1'b0, id, good_price(8), 32'd3));
@@ -130,12 +134,14 @@
     void'(send_replace(1, 2, 8, 1'b0, id, 40'sd50, 32'd10));
 
     // 96-BIT CREDIT OVERFLOW
-    id = exposure_next_id++;
-    void'(send_new(2, 3, 9, 1'b0, id, 40'sd1000, 32'd1));
-    wait_sources_idle();
-    for (int unsigned count = 0; count < 3; count++)
+    // Each overfill adds about 2^95 of executed notional and closes its order.
+    for (int unsigned count = 0; count < 3; count++) begin
+      id = exposure_next_id++;
+      void'(send_new(2, 3, 9, 1'b0, id, 40'sd1000, 32'd1));
+      wait_sources_idle();
       void'(send_fill(2, 3, 9, id, 40'sh7f_ffff_ffff, 32'hffff_ffff));
-    wait_sources_idle();
+      wait_sources_idle();
+    end
     void'(send_new(2, 3, 9, 1'b0, exposure_next_id++, 40'sd1000, 32'd1));
     void'(send_new(2, 3, 9, 1'b1, exposure_next_id++, 40'sd1000, 32'd1));
 

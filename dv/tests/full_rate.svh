@@ -26,6 +26,7 @@
     end
     wait_sources_idle();
     last_cycle = cycle;
+    wait_cycles(2);
 
     orders_taken = orders_seen - orders_before;
     reports_taken = reports_seen - reports_before;

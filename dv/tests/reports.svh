@@ -28,8 +28,8 @@
     wait_cycles(2 * PHASES);
     @(posedge clk);
     start = cycle + 4;
-    order_cycle = offset < 0 ? start - offset : start;
-    report_cycle = offset < 0 ? start : start + offset;
+    order_cycle = offset < 0 ? start + longint'(-offset) : start;
+    report_cycle = offset < 0 ? start : start + longint'(offset);
     if (replace_order)
       order_tag = send_replace(1, 2, instrument, 1'b0, id, good_price(instrument, -1),
                                good_quantity(instrument, 2), ANY_PHASE, order_cycle);
@@ -38,6 +38,7 @@
                              good_quantity(instrument, report_type == REPORT_FULL_FILL ? 4 : 1),
                              ANY_PHASE, report_cycle);
     wait_taken(order_tag, taken);
+    wait_sources_idle();
     if (taken != order_cycle || !u_report_source.was_taken(report_tag) ||
         u_report_source.taken_cycle[report_tag] != report_cycle)
       tb_error($sformatf("adjacent case missed: order at %0d for %0d, report for %0d", taken,

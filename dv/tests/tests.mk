@@ -39,5 +39,6 @@ all:
 	  fi; \
 	done < $(TEST_LIST); \
 	[ $$built -eq 1 ] || fail=$$((fail+1)); \
-	echo "top: $$pass passed, $$fail failed, $$known known failures"; \
+	echo "top: $$pass passed, $$fail failed"; \
+	echo "top known failures: $$known, marked known in $(TEST_LIST) and listed in README.md"; \
 	[ $$fail -eq 0 ]

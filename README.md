@@ -84,6 +84,7 @@ Test command: `make ci`
 | Protocol models | no error | order protocol 124,224 states and table pipeline 1,583,692 states, no error | make model |
 | Formal | proofs close | 6 of 6 pass (bounded ones state their depth in doc/formal.rst) | make formal |
 | Mutants | every run mutant killed | 11 killed, 0 survived, 19 not run (their test is the top-level suite) | make mutants |
+| Coverage | 90% of lines and branches, every cover point | 97.0% of lines, 94.7% of branches, 94 of 103 cover points | make coverage |
 
 make pnr and the gate-level netlist test have not been run. Timing details are in
 [doc/timing.rst](doc/timing.rst).
@@ -96,13 +97,13 @@ make pnr and the gate-level netlist test have not been run. Timing details are i
 - The design is far above the area budget: 534,615 cells at full size, and erd_exposure alone about
   107,600 cells at layout size, mostly the full-row write histories and per-stage row copies.
 - make pnr and the gate-level netlist test were not run.
-- The top-level tests buckets, commit, audit_stall and random_full are not written yet. They run,
-  fail with "test not written" and are listed as known in dv/tests/test_list.
-- The top-level test reports ends on the testbench's cycle watchdog. It is listed as known.
-- The top-level test exposure does not reach REPLACE_PENDING, POSITION_SET_FULL and CREDIT_OVERFLOW
-  and fails on those cover checks. It is listed as known.
-- Line and branch coverage has not been measured to the 90% target, so make coverage is not part of
-  make ci.
+- The top-level test random_full fails on both seeds. In two of about 6,500 audit records, an order
+  next to a configuration commit carries an epoch one higher than the reference model expects, and
+  the scoreboard then counts the record as missing. Its verdicts, egress records and the final table
+  read-back agree with the model. It is listed as known in dv/tests/test_list.
+- make coverage measured 97.0% of lines and 94.7% of branches in rtl/, above the 90% target, but 9
+  of the 103 cover points of doc/test_plan.rst are never hit, so the target fails and is not part of
+  make ci. The figures came from a run while the last tests were still being written.
 - 19 of the 30 mutants name the top-level suite, which the mutant runner cannot run yet, so they are
   not run.
 - The unit testbench of erd_exposure computes its expected values in a model written together with
