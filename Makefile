@@ -15,7 +15,7 @@ slang_define = $(if $(filter FULL,$(1)),,-D ERD_SIZE_$(1))
 VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS)
 
-.PHONY: ci lint elab test unit-test top-test synth pnr model clean
+.PHONY: ci lint elab test header-test unit-test top-test synth pnr model clean
 
 ci: lint elab test formal mutants
 
@@ -39,7 +39,10 @@ elab-%:
 	@echo "elab $*: passed"
 
 # TESTS
-test: unit-test top-test
+test: header-test unit-test top-test
+
+header-test:
+	python3 sw/check_header.py
 
 unit-test:
 	@mkdir -p $(BUILD)/unit

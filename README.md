@@ -66,8 +66,10 @@ Test command: `make ci`
 | --- | --- |
 | make lint | Verilator -Wall and slang on the small, layout and full builds |
 | make elab | Yosys elaboration of the small and full builds: no latch, loop, undriven or multiply driven net |
-| make test | unit testbenches and the top-level test list on fixed seeds |
+| make test | the register header against the package, the unit testbenches and the top-level test list on fixed seeds |
+| make formal | the SymbiYosys proofs |
 | make mutants | the mutant table against the tests that exist |
+| make coverage | line, branch and cover-point coverage of the top-level tests (outside CI) |
 | make model | the Murphi models (outside CI) |
 | make synth, make pnr | the OpenROAD flow (outside CI) |
 
@@ -114,5 +116,8 @@ make pnr and the gate-level netlist test have not been run. Timing details are i
   image, rather than as Booth partial products into the credit carry-save sum.
 - Gate cancels of one walk are not issued strictly in set order, and STATUS.walking drops before the
   cancel queue has drained.
+- No top-level test reaches the short-sell restriction reason (0x26); only the erd_exposure unit
+  testbench raises it.
+- No test reads a state table through the table window while orders flow.
 - The write history proof closes at a depth of 4 entries only; at the design's 8 entries it did not
   finish, so that size is covered by simulation assertions alone.
