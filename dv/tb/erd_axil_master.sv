@@ -52,8 +52,8 @@ module erd_axil_master
     accepted = 0;
 
     awaddr <= addr;
-    wdata <= data;
-    wstrb <= random_strobes ? 4'($urandom) : 4'hf;
+    wdata  <= data;
+    wstrb  <= random_strobes ? 4'($urandom) : 4'hf;
     if (aw_delay == 0) awvalid <= 1'b1;
     if (w_delay == 0) wvalid <= 1'b1;
 
@@ -92,6 +92,11 @@ module erd_axil_master
       end
       bready <= response_ready_percent >= 100 || $urandom_range(99) < response_ready_percent;
     end
+    if (resets != reset_count) begin
+      awvalid <= 1'b0;
+      wvalid  <= 1'b0;
+      bready  <= 1'b0;
+    end
     write_busy = 1'b0;
   endtask
 
@@ -102,16 +107,18 @@ module erd_axil_master
     while (read_busy) @(posedge clk);
     read_busy = 1'b1;
     resets = reset_count;
+    $display("DBG [%0t] read %h start resets %0d", $time, addr, resets);
     data = 'x;
     resp = 2'bxx;
 
-    araddr <= addr;
+    araddr  <= addr;
     arvalid <= 1'b1;
     while (resets == reset_count) begin
       @(posedge clk);
       if (resets != reset_count) break;
       if (arvalid && arready) begin
         arvalid <= 1'b0;
+        $display("DBG [%0t] read accepted", $time);
         break;
       end
     end
@@ -128,7 +135,12 @@ module erd_axil_master
       end
       rready <= response_ready_percent >= 100 || $urandom_range(99) < response_ready_percent;
     end
+    if (resets != reset_count) begin
+      arvalid <= 1'b0;
+      rready  <= 1'b0;
+    end
     read_busy = 1'b0;
+    $display("DBG [%0t] read done resets %0d now %0d", $time, resets, reset_count);
   endtask
 
   // RESET
@@ -145,13 +157,6 @@ module erd_axil_master
     reset_count = 0;
   end
 
-  always @(negedge rst_n) begin
-    reset_count++;
-    awvalid <= 1'b0;
-    wvalid <= 1'b0;
-    bready <= 1'b0;
-    arvalid <= 1'b0;
-    rready <= 1'b0;
-  end
+  always @(negedge rst_n) reset_count++;
 
 endmodule

@@ -120,11 +120,13 @@ module erd_axis_source #(
 
       if (presenting) begin
         tvalid <= 1'b1;
-        tdata <= current.data;
-        tlast <= current.last;
+        tdata  <= current.data;
+        tlast  <= current.last;
       end else begin
         tvalid <= 1'b0;
-        tdata <= WIDTH'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+        tdata <= WIDTH'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
         tlast <= 1'($urandom);
       end
     end

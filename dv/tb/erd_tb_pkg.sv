@@ -90,10 +90,9 @@ package erd_tb_pkg;
   endfunction
 
   // RECORD BUILDERS
-  function automatic order_beat0_t make_order_beat0(logic [7:0] order_type, logic [7:0] side,
-                                                    logic [7:0] session, logic [15:0] account,
-                                                    logic [15:0] instrument,
-                                                    logic [63:0] client_order_id);
+  function automatic order_beat0_t make_order_beat0(
+      logic [7:0] order_type, logic [7:0] side, logic [7:0] session, logic [15:0] account,
+      logic [15:0] instrument, logic [63:0] client_order_id);
     order_beat0_t beat;
     beat = '0;
     beat.kind = KIND_ORDER;
@@ -117,12 +116,10 @@ package erd_tb_pkg;
     return beat;
   endfunction
 
-  function automatic report_beat_t make_report(logic [7:0] report_type, logic [7:0] request,
-                                               logic [7:0] session, logic [15:0] account,
-                                               logic [15:0] instrument,
-                                               logic [63:0] client_order_id,
-                                               logic signed [PRICE_WIDTH-1:0] price,
-                                               logic [31:0] quantity);
+  function automatic report_beat_t make_report(
+      logic [7:0] report_type, logic [7:0] request, logic [7:0] session, logic [15:0] account,
+      logic [15:0] instrument, logic [63:0] client_order_id, logic signed [PRICE_WIDTH-1:0] price,
+      logic [31:0] quantity);
     report_beat_t beat;
     beat.kind = KIND_REPORT;
     beat.report_type = report_type;
@@ -138,8 +135,8 @@ package erd_tb_pkg;
     return beat;
   endfunction
 
-  function automatic ref_beat_t make_ref(logic [15:0] instrument, logic signed [PRICE_WIDTH-1:0] price,
-                                         bit clear);
+  function automatic ref_beat_t make_ref(logic [15:0] instrument,
+                                         logic signed [PRICE_WIDTH-1:0] price, bit clear);
     ref_beat_t beat;
     beat = '0;
     beat.kind = KIND_REF_PRICE;
@@ -166,8 +163,8 @@ package erd_tb_pkg;
     return LOT_RECIP_WIDTH'((one + size - 1) / size);
   endfunction
 
-  function automatic instrument_row_t make_instrument(logic [23:0] multiplier, logic [31:0] tick_size,
-                                                     logic [31:0] lot_size);
+  function automatic instrument_row_t make_instrument(
+      logic [23:0] multiplier, logic [31:0] tick_size, logic [31:0] lot_size);
     instrument_row_t row;
     row = '0;
     row.valid = 1'b1;
@@ -196,7 +193,8 @@ package erd_tb_pkg;
     return row;
   endfunction
 
-  function automatic ref_row_t make_ref_row(logic signed [PRICE_WIDTH-1:0] price, logic [63:0] stamp);
+  function automatic ref_row_t make_ref_row(logic signed [PRICE_WIDTH-1:0] price,
+                                            logic [63:0] stamp);
     ref_row_t row;
     row.valid = 1'b1;
     row.price = price;

@@ -75,17 +75,30 @@ module erd_tb_scoreboard
 
   function automatic string verdict_text(bit accept, logic [7:0] reason, logic [7:0] session,
                                          logic [63:0] id, logic [31:0] sequence_number);
-    return $sformatf("accept %0b reason %02h session %0d id %016h seq %0d", accept, reason, session,
-                     id, sequence_number);
+    return $sformatf(
+        "accept %0b reason %02h session %0d id %016h seq %0d",
+        accept,
+        reason,
+        session,
+        id,
+        sequence_number
+    );
   endfunction
 
   // VERDICTS
   function automatic void check_verdict();
     while (model.verdict_q.size() != 0 && model.verdict_q[0].cycle < cycle) begin
-      tb_error($sformatf("missing verdict due at %0d: %s", model.verdict_q[0].cycle, verdict_text(
-                         model.verdict_q[0].accept, model.verdict_q[0].reason,
-                         model.verdict_q[0].session, model.verdict_q[0].client_order_id,
-                         model.verdict_q[0].sequence_number)));
+      tb_error($sformatf(
+               "missing verdict due at %0d: %s",
+               model.verdict_q[0].cycle,
+               verdict_text(
+                   model.verdict_q[0].accept,
+                   model.verdict_q[0].reason,
+                   model.verdict_q[0].session,
+                   model.verdict_q[0].client_order_id,
+                   model.verdict_q[0].sequence_number
+               )
+               ));
       model.verdict_q.delete(0);
     end
 
@@ -93,9 +106,16 @@ module erd_tb_scoreboard
       verdicts_seen++;
       verdict_log[verdict_sequence] = {verdict_accept, verdict_reason};
       if (model.verdict_q.size() == 0 || model.verdict_q[0].cycle != cycle) begin
-        tb_error($sformatf("unexpected verdict: %s", verdict_text(
-                           verdict_accept, verdict_reason, verdict_session,
-                           verdict_client_order_id, verdict_sequence)));
+        tb_error($sformatf(
+                 "unexpected verdict: %s",
+                 verdict_text(
+                     verdict_accept,
+                     verdict_reason,
+                     verdict_session,
+                     verdict_client_order_id,
+                     verdict_sequence
+                 )
+                 ));
         return;
       end
       if ((model.verdict_q[0].exact && (verdict_accept !== model.verdict_q[0].accept ||
@@ -103,23 +123,47 @@ module erd_tb_scoreboard
           verdict_session !== model.verdict_q[0].session ||
           verdict_client_order_id !== model.verdict_q[0].client_order_id ||
           verdict_sequence !== model.verdict_q[0].sequence_number)
-        tb_error($sformatf("verdict mismatch\n  seen     %s\n  expected %s%s", verdict_text(
-                           verdict_accept, verdict_reason, verdict_session,
-                           verdict_client_order_id, verdict_sequence), verdict_text(
-                           model.verdict_q[0].accept, model.verdict_q[0].reason,
-                           model.verdict_q[0].session, model.verdict_q[0].client_order_id,
-                           model.verdict_q[0].sequence_number),
-                           model.verdict_q[0].exact ? "" : " (outcome open)"));
+        tb_error($sformatf(
+                 "verdict mismatch\n  seen     %s\n  expected %s%s",
+                 verdict_text(
+                     verdict_accept,
+                     verdict_reason,
+                     verdict_session,
+                     verdict_client_order_id,
+                     verdict_sequence
+                 ),
+                 verdict_text(
+                     model.verdict_q[0].accept,
+                     model.verdict_q[0].reason,
+                     model.verdict_q[0].session,
+                     model.verdict_q[0].client_order_id,
+                     model.verdict_q[0].sequence_number
+                 ),
+                 model.verdict_q[0].exact ? "" : " (outcome open)"
+                 ));
       else
-        tb_debug($sformatf("verdict %s", verdict_text(
-                           verdict_accept, verdict_reason, verdict_session,
-                           verdict_client_order_id, verdict_sequence)));
+        tb_debug($sformatf(
+                 "verdict %s",
+                 verdict_text(
+                     verdict_accept,
+                     verdict_reason,
+                     verdict_session,
+                     verdict_client_order_id,
+                     verdict_sequence
+                 )
+                 ));
       model.verdict_q.delete(0);
     end else if (model.verdict_q.size() != 0 && model.verdict_q[0].cycle == cycle) begin
-      tb_error($sformatf("missing verdict: %s", verdict_text(
-                         model.verdict_q[0].accept, model.verdict_q[0].reason,
-                         model.verdict_q[0].session, model.verdict_q[0].client_order_id,
-                         model.verdict_q[0].sequence_number)));
+      tb_error($sformatf(
+               "missing verdict: %s",
+               verdict_text(
+                   model.verdict_q[0].accept,
+                   model.verdict_q[0].reason,
+                   model.verdict_q[0].session,
+                   model.verdict_q[0].client_order_id,
+                   model.verdict_q[0].sequence_number
+               )
+               ));
       model.verdict_q.delete(0);
     end
   endfunction
@@ -129,28 +173,35 @@ module erd_tb_scoreboard
                                             logic [BEAT_WIDTH-1:0] beat1,
                                             logic [EGRESS_USER_WIDTH-1:0] user);
     order_beat0_t cancel;
-    cancel_key_t key;
+    cancel_key_t  key;
     egress_user_t fields;
     cancel = beat0;
     fields = user;
     key = {cancel.session, cancel.client_order_id};
     gate_cancels_seen++;
     if (fields.sequence_number != SEQUENCE_WIDTH'(next_cancel_sequence))
-      tb_error($sformatf("gate cancel sequence %0d, expected %0d", fields.sequence_number,
-                         next_cancel_sequence));
+      tb_error(
+          $sformatf(
+          "gate cancel sequence %0d, expected %0d", fields.sequence_number, next_cancel_sequence));
     next_cancel_sequence++;
     if (beat1 != '0) tb_error("gate cancel beat 1 is not zero");
     if (cancel.kind != KIND_ORDER || cancel.order_type != ORDER_CANCEL || cancel.client_data != '0
         || cancel.side > SIDE_SELL)
       tb_error($sformatf("malformed gate cancel beat 0 %064h", beat0));
     if (!model.gate_cancel_seen(beat0, beat1, user))
-      tb_error($sformatf("gate cancel of session %0d id %016h not allowed by the model (seq %0d)",
-                         cancel.session, cancel.client_order_id, fields.sequence_number));
+      tb_error($sformatf(
+               "gate cancel of session %0d id %016h not allowed by the model (seq %0d)",
+               cancel.session,
+               cancel.client_order_id,
+               fields.sequence_number
+               ));
     egress_cancel_key[fields.sequence_number] = key;
-    if (audit_cancel_key.exists(fields.sequence_number) &&
-        audit_cancel_key[fields.sequence_number] != key)
-      tb_error($sformatf("gate cancel %0d names another order on egress than on audit",
-                         fields.sequence_number));
+    if (audit_cancel_key.exists(
+            fields.sequence_number
+        ) && audit_cancel_key[fields.sequence_number] != key)
+      tb_error($sformatf(
+               "gate cancel %0d names another order on egress than on audit", fields.sequence_number
+               ));
   endfunction
 
   function automatic void check_egress_record(logic [BEAT_WIDTH-1:0] beat0,
@@ -170,8 +221,13 @@ module erd_tb_scoreboard
         user !== model.egress_q[0].tuser)
       tb_error($sformatf(
                "egress mismatch\n  seen     tuser %09h\n    %064h\n    %064h\n  expected tuser %09h\n    %064h\n    %064h",
-               user, beat0, beat1, model.egress_q[0].tuser, model.egress_q[0].beat0,
-               model.egress_q[0].beat1));
+               user,
+               beat0,
+               beat1,
+               model.egress_q[0].tuser,
+               model.egress_q[0].beat0,
+               model.egress_q[0].beat1
+               ));
     model.egress_q.delete(0);
   endfunction
 
@@ -187,7 +243,7 @@ module erd_tb_scoreboard
       if (m_egress_tlast) tb_error("egress record of one beat");
       egress_beat0 = m_egress_tdata;
       egress_user0 = m_egress_tuser;
-      egress_mid = 1'b1;
+      egress_mid   = 1'b1;
     end else begin
       if (!m_egress_tlast) tb_error("egress record longer than two beats");
       if (m_egress_tuser !== egress_user0) tb_error("egress tuser differs between the two beats");
@@ -215,10 +271,27 @@ module erd_tb_scoreboard
   function automatic string audit_text(audit_record_t record);
     return $sformatf(
         "kind %0d gap %0b reason %02h type %0d request %0d session %0d account %0d instrument %0d id %016h seq %0d epoch %0d tod %0d position %0d -> %0d credit %0d -> %0d",
-        record.kind, record.gap, record.reason, record.event_type, record.request, record.session,
-        record.account, record.instrument, record.client_order_id, record.sequence_number,
-        record.epoch, record.timestamp, longint'($signed(record.position_before)),
-        longint'($signed(record.position_after)), record.credit_before, record.credit_after);
+        record.kind,
+        record.gap,
+        record.reason,
+        record.event_type,
+        record.request,
+        record.session,
+        record.account,
+        record.instrument,
+        record.client_order_id,
+        record.sequence_number,
+        record.epoch,
+        record.timestamp,
+        longint'($signed(
+            record.position_before
+        )),
+        longint'($signed(
+            record.position_after
+        )),
+        record.credit_before,
+        record.credit_after
+    );
   endfunction
 
   function automatic string position_text(audit_record_t record);
@@ -231,12 +304,23 @@ module erd_tb_scoreboard
     if (record.kind == AUDIT_VERDICT && order_heads.exists(record.sequence_number))
       text = $sformatf("\n  order side %0d", order_heads[record.sequence_number].side);
     if (model.get_order(8'(record.session), record.client_order_id, entry))
-      text = {text, $sformatf("\n  model entry now: account %0d instrument %0d side %0d",
-                              entry.account, entry.instrument, entry.side)};
+      text = {
+        text,
+        $sformatf(
+            "\n  model entry now: account %0d instrument %0d side %0d",
+            entry.account,
+            entry.instrument,
+            entry.side
+        )
+      };
     if (!model.get_position(record.account, record.instrument, net, open_buy, open_sell))
       return {text, "\n  model has no position entry"};
-    return {text, $sformatf("\n  model position now: net %0d open buy %0d open sell %0d", net,
-                            open_buy, open_sell)};
+    return {
+      text,
+      $sformatf(
+          "\n  model position now: net %0d open buy %0d open sell %0d", net, open_buy, open_sell
+      )
+    };
   endfunction
 
   function automatic void check_audit_cancel(audit_record_t record);
@@ -245,15 +329,17 @@ module erd_tb_scoreboard
     audit_cancels_seen++;
     if (record.gap) cancel_gap_since_record = 1'b1;
     if (!model.gate_cancel_audit_ok(record))
-      tb_error($sformatf("gate cancel audit record not allowed by the model: %s", audit_text(
-                         record)));
+      tb_error($sformatf("gate cancel audit record not allowed by the model: %s", audit_text(record)
+               ));
     if (audit_cancel_key.exists(record.sequence_number))
       tb_error($sformatf("second audit record of gate cancel %0d", record.sequence_number));
     audit_cancel_key[record.sequence_number] = key;
-    if (egress_cancel_key.exists(record.sequence_number) &&
-        egress_cancel_key[record.sequence_number] != key)
-      tb_error($sformatf("gate cancel %0d names another order on audit than on egress",
-                         record.sequence_number));
+    if (egress_cancel_key.exists(
+            record.sequence_number
+        ) && egress_cancel_key[record.sequence_number] != key)
+      tb_error($sformatf(
+               "gate cancel %0d names another order on audit than on egress", record.sequence_number
+               ));
   endfunction
 
   function automatic void check_audit_record(audit_record_t record);
@@ -284,21 +370,48 @@ module erd_tb_scoreboard
       if (model.audit_q.size() == 0)
         tb_error($sformatf("unexpected audit record: %s", audit_text(record)));
       else
-        tb_error($sformatf("unexpected audit record: %s\n  model's next %s (exact %0b)%s",
-                           audit_text(record), audit_text(model.audit_q[0]),
-                           model.audit_exact_q[0], position_text(record)));
+        tb_error($sformatf(
+                 "unexpected audit record: %s\n  model's next %s (exact %0b)%s",
+                 audit_text(
+                     record
+                 ),
+                 audit_text(
+                     model.audit_q[0]
+                 ),
+                 model.audit_exact_q[0],
+                 position_text(
+                     record
+                 )
+                 ));
       return;
     end
     if (!same_record(record, model.audit_q[match], model.audit_exact_q[match]))
-      tb_error($sformatf("audit mismatch\n  seen     %s\n  expected %s%s", audit_text(record),
-                         audit_text(model.audit_q[match]), position_text(record)));
+      tb_error($sformatf(
+               "audit mismatch\n  seen     %s\n  expected %s%s",
+               audit_text(
+                   record
+               ),
+               audit_text(
+                   model.audit_q[match]
+               ),
+               position_text(
+                   record
+               )
+               ));
 
     if (match != 0) begin
       if (!record.gap && !cancel_gap_since_record)
         tb_error($sformatf(
                  "%0d audit records missing before one without gap: %s\n  first missing %s (exact %0b)",
-                 match, audit_text(record), audit_text(model.audit_q[0]),
-                 model.audit_exact_q[0]));
+                 match,
+                 audit_text(
+                     record
+                 ),
+                 audit_text(
+                     model.audit_q[0]
+                 ),
+                 model.audit_exact_q[0]
+                 ));
       audit_records_missing += match;
     end else if (record.gap) begin
       if (!audit_backpressured) tb_error($sformatf("gap without a drop: %s", audit_text(record)));
@@ -322,7 +435,7 @@ module erd_tb_scoreboard
     if (!audit_mid) begin
       if (m_audit_tlast) tb_error("audit record of one beat");
       audit_beat0 = m_audit_tdata;
-      audit_mid = 1'b1;
+      audit_mid   = 1'b1;
     end else begin
       if (!m_audit_tlast) tb_error("audit record longer than two beats");
       check_audit_record({m_audit_tdata, audit_beat0});
@@ -337,9 +450,13 @@ module erd_tb_scoreboard
         tb_error("write response without a write");
       end else begin
         if (write_expect_q[0].exact && s_axil_bresp !== write_expect_q[0].resp)
-          tb_error($sformatf("write %03h = %08h: response %0d, expected %0d",
-                             write_expect_q[0].addr, write_expect_q[0].data, s_axil_bresp,
-                             write_expect_q[0].resp));
+          tb_error($sformatf(
+                   "write %03h = %08h: response %0d, expected %0d",
+                   write_expect_q[0].addr,
+                   write_expect_q[0].data,
+                   s_axil_bresp,
+                   write_expect_q[0].resp
+                   ));
         void'(write_expect_q.pop_front());
       end
     end
@@ -348,11 +465,19 @@ module erd_tb_scoreboard
         tb_error("read response without a read");
       end else begin
         if (s_axil_rresp !== read_expect_q[0].resp)
-          tb_error($sformatf("read %03h: response %0d, expected %0d", read_expect_q[0].addr,
-                             s_axil_rresp, read_expect_q[0].resp));
+          tb_error($sformatf(
+                   "read %03h: response %0d, expected %0d",
+                   read_expect_q[0].addr,
+                   s_axil_rresp,
+                   read_expect_q[0].resp
+                   ));
         else if (read_expect_q[0].exact && s_axil_rdata !== read_expect_q[0].data)
-          tb_error($sformatf("read %03h: %08h, expected %08h", read_expect_q[0].addr, s_axil_rdata,
-                             read_expect_q[0].data));
+          tb_error($sformatf(
+                   "read %03h: %08h, expected %08h",
+                   read_expect_q[0].addr,
+                   s_axil_rdata,
+                   read_expect_q[0].data
+                   ));
         void'(read_expect_q.pop_front());
       end
     end
@@ -362,26 +487,28 @@ module erd_tb_scoreboard
   localparam int unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
   int unsigned reset_tail;
 
-  always @(posedge clk) begin
-    if (!rst_n || reset_tail != 0) begin
-      if (!rst_n) begin
-        clear_on_reset();
-        reset_tail = RESET_TAIL;
-      end else begin
-        reset_tail--;
-      end
-      // Not at the first edge after power-up: a reset derived inside the gate can start at 0 with
-      // no falling edge, so the simulator clears its flops only at that edge.
-      if (cycle != 0 &&
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n || reset_tail != 0) begin
+        if (!rst_n) begin
+          clear_on_reset();
+          reset_tail = RESET_TAIL;
+        end else begin
+          reset_tail--;
+        end
+        // Not at the first edge after power-up: a reset derived inside the gate can start at 0 with
+        // no falling edge, so the simulator clears its flops only at that edge.
+        if (cycle != 0 &&
           (verdict_valid || m_egress_tvalid || m_audit_tvalid || s_axil_bvalid || s_axil_rvalid))
-        tb_error("output valid while in reset");
-    end else if (cycle != 0) begin
-      // A clock that starts high gives an edge at time 0, before the reset has reached the flops.
-      check_verdict();
-      watch_egress();
-      watch_audit();
-      watch_axil();
+          tb_error("output valid while in reset");
+      end else if (cycle != 0) begin
+        // A clock that starts high gives an edge at time 0, before the reset has reached the flops.
+        check_verdict();
+        watch_egress();
+        watch_audit();
+        watch_axil();
+      end
     end
-  end
 
 endmodule

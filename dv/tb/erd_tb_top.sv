@@ -281,24 +281,24 @@ module erd_tb_top;
   initial kill_pin = 1'b0;
 
   // TEST LIBRARY AND TESTS
-`include "erd_tb_lib.svh"
-`include "smoke.svh"
-`include "latency_random.svh"
-`include "full_rate.svh"
-`include "skid_backpressure.svh"
-`include "framing.svh"
-`include "framing_one_beat.svh"
-`include "reset_traffic.svh"
-`include "static_checks.svh"
-`include "kill.svh"
-`include "reports.svh"
-`include "exposure.svh"
-`include "buckets.svh"
-`include "commit.svh"
-`include "audit_stall.svh"
-`include "random_full.svh"
-`include "axil_strobes.svh"
-`include "replace_down.svh"
+  `include "erd_tb_lib.svh"
+  `include "smoke.svh"
+  `include "latency_random.svh"
+  `include "full_rate.svh"
+  `include "skid_backpressure.svh"
+  `include "framing.svh"
+  `include "framing_one_beat.svh"
+  `include "reset_traffic.svh"
+  `include "static_checks.svh"
+  `include "kill.svh"
+  `include "reports.svh"
+  `include "exposure.svh"
+  `include "buckets.svh"
+  `include "commit.svh"
+  `include "audit_stall.svh"
+  `include "random_full.svh"
+  `include "axil_strobes.svh"
+  `include "replace_down.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -309,15 +309,39 @@ module erd_tb_top;
       @(posedge clk);
       if (cycle >= watchdog_cycles) begin
         tb_error($sformatf(
-                 "watchdog: test still running after %0d cycles (sources holding %0d, %0d and %0d beats, %0d verdicts due)",
-                 cycle, u_order_source.items.size(), u_report_source.items.size(),
-                 u_ref_source.items.size(), model.verdict_q.size()));
+                 "watchdog: test still running after %0d cycles (sources holding %0d, %0d and %0d beats, %0d verdicts due, AXI4-Lite write %0b read %0b busy)",
+                 cycle,
+                 u_order_source.items.size(),
+                 u_report_source.items.size(),
+                 u_ref_source.items.size(),
+                 model.verdict_q.size(),
+                 u_axil.write_busy,
+                 u_axil.read_busy
+                 ));
         finish_test();
       end
     end
   end
 
-  localparam string test_names[17] = '{"replace_down", "smoke", "latency_random", "full_rate", "skid_backpressure", "framing", "framing_one_beat", "reset_traffic", "static_checks", "kill", "reports", "exposure", "buckets", "commit", "audit_stall", "random_full", "axil_strobes"};
+  localparam string test_names[17] = '{
+      "replace_down",
+      "smoke",
+      "latency_random",
+      "full_rate",
+      "skid_backpressure",
+      "framing",
+      "framing_one_beat",
+      "reset_traffic",
+      "static_checks",
+      "kill",
+      "reports",
+      "exposure",
+      "buckets",
+      "commit",
+      "audit_stall",
+      "random_full",
+      "axil_strobes"
+  };
 
   // TEST SELECTION
   // Each test has its own process, so the simulator compiles every test as a function of its own.
@@ -341,107 +365,124 @@ module erd_tb_top;
     end
   end
 
-  initial if (selected("smoke")) begin
-    #0;
-    test_smoke();
-    finish_test();
-  end
+  initial
+    if (selected("smoke")) begin
+      #0;
+      test_smoke();
+      finish_test();
+    end
 
-  initial if (selected("latency_random")) begin
-    #0;
-    test_latency_random();
-    finish_test();
-  end
+  initial
+    if (selected("latency_random")) begin
+      #0;
+      test_latency_random();
+      finish_test();
+    end
 
-  initial if (selected("full_rate")) begin
-    #0;
-    test_full_rate();
-    finish_test();
-  end
+  initial
+    if (selected("full_rate")) begin
+      #0;
+      test_full_rate();
+      finish_test();
+    end
 
-  initial if (selected("skid_backpressure")) begin
-    #0;
-    test_skid_backpressure();
-    finish_test();
-  end
+  initial
+    if (selected("skid_backpressure")) begin
+      #0;
+      test_skid_backpressure();
+      finish_test();
+    end
 
-  initial if (selected("framing")) begin
-    #0;
-    test_framing();
-    finish_test();
-  end
+  initial
+    if (selected("framing")) begin
+      #0;
+      test_framing();
+      finish_test();
+    end
 
-  initial if (selected("framing_one_beat")) begin
-    #0;
-    test_framing_one_beat();
-    finish_test();
-  end
+  initial
+    if (selected("framing_one_beat")) begin
+      #0;
+      test_framing_one_beat();
+      finish_test();
+    end
 
-  initial if (selected("reset_traffic")) begin
-    #0;
-    test_reset_traffic();
-    finish_test();
-  end
+  initial
+    if (selected("reset_traffic")) begin
+      #0;
+      test_reset_traffic();
+      finish_test();
+    end
 
-  initial if (selected("static_checks")) begin
-    #0;
-    test_static_checks();
-    finish_test();
-  end
+  initial
+    if (selected("static_checks")) begin
+      #0;
+      test_static_checks();
+      finish_test();
+    end
 
-  initial if (selected("kill")) begin
-    #0;
-    test_kill();
-    finish_test();
-  end
+  initial
+    if (selected("kill")) begin
+      #0;
+      test_kill();
+      finish_test();
+    end
 
-  initial if (selected("reports")) begin
-    #0;
-    test_reports();
-    finish_test();
-  end
+  initial
+    if (selected("reports")) begin
+      #0;
+      test_reports();
+      finish_test();
+    end
 
-  initial if (selected("replace_down")) begin
-    #0;
-    test_replace_down();
-    finish_test();
-  end
+  initial
+    if (selected("replace_down")) begin
+      #0;
+      test_replace_down();
+      finish_test();
+    end
 
-  initial if (selected("exposure")) begin
-    #0;
-    test_exposure();
-    finish_test();
-  end
+  initial
+    if (selected("exposure")) begin
+      #0;
+      test_exposure();
+      finish_test();
+    end
 
-  initial if (selected("buckets")) begin
-    #0;
-    test_buckets();
-    finish_test();
-  end
+  initial
+    if (selected("buckets")) begin
+      #0;
+      test_buckets();
+      finish_test();
+    end
 
-  initial if (selected("commit")) begin
-    #0;
-    test_commit();
-    finish_test();
-  end
+  initial
+    if (selected("commit")) begin
+      #0;
+      test_commit();
+      finish_test();
+    end
 
-  initial if (selected("audit_stall")) begin
-    #0;
-    test_audit_stall();
-    finish_test();
-  end
+  initial
+    if (selected("audit_stall")) begin
+      #0;
+      test_audit_stall();
+      finish_test();
+    end
 
-  initial if (selected("random_full")) begin
-    #0;
-    test_random_full();
-    finish_test();
-  end
+  initial
+    if (selected("random_full")) begin
+      #0;
+      test_random_full();
+      finish_test();
+    end
 
-  initial if (selected("axil_strobes")) begin
-    #0;
-    test_axil_strobes();
-    finish_test();
-  end
+  initial
+    if (selected("axil_strobes")) begin
+      #0;
+      test_axil_strobes();
+      finish_test();
+    end
 
   wire unused_ok = &{1'b0, s_ref_tlast};
 

@@ -27,9 +27,9 @@ module erd_tod_model
   endfunction
 
   initial begin
-    tod_ns = TOD_WIDTH'(64'd1_000_000_000);
+    tod_ns  = TOD_WIDTH'(64'd1_000_000_000);
     pending = 1'b0;
-    frozen = 1'b0;
+    frozen  = 1'b0;
     forever begin
       @(posedge clk);
       if (pending) begin
