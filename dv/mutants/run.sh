@@ -150,7 +150,7 @@ for id in "${ids[@]}"; do
       reason=${detail%%:*}
       reason=${reason% after *}
       reasons[$reason]=$((${reasons[$reason]:-0} + 1))
-      case $detail in no\ *\ test\ yet) ;; *) broken=$((broken + 1)) ;; esac
+      case $detail in "this runner does not run the "*" suite yet") ;; *) broken=$((broken + 1)) ;; esac
       ;;
     *) broken=$((broken + 1)) ;;
   esac
@@ -163,7 +163,7 @@ for reason in "${!reasons[@]}"; do
 done
 echo "not-run: ${not_run:-none}"
 
-# A row that could not be judged fails the run as a survivor does, except for a test not written yet.
+# A row that could not be judged fails the run as a survivor does, except for a suite not run yet.
 status=0
 if [ "$waived" -gt 2 ]; then
   echo "error: $waivers waives $waived rows, at most two are allowed"
