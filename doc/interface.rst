@@ -623,8 +623,16 @@ cancel requested and cancel pending flags are both 0 (an entry with a client can
 to that cancel), sets its cancel requested and cancel pending flags, sends a gate cancel
 on egress and an audit record, and the walker stays on that set until a visit marks nothing. A walk
 ends after one full lap that began once every order that arrived before the newest kill has applied.
-A kill during a walk extends the walk, so no open order of a killed scope is missed. STATUS.walking is
-1 while a walk runs. The walker changes no exposure; the exchange's cancel ack releases it.
+A kill during a walk extends the walk, so no open order of a killed scope is missed. The walker changes
+no exposure; the exchange's cancel ack releases it.
+
+A walk that starts while no walk runs begins at set 0 and visits the sets in ascending order,
+wrapping from the last set to set 0 when it is extended. Gate cancels leave in the order of the
+visits that marked their entries. For one kill with no cancel reject during the walk, the gate
+cancels therefore leave in ascending order of the set index of their (session, client order id).
+
+STATUS.walking is 1 from the cycle after a new kill until the walk has ended and every gate cancel
+it queued has been taken into the egress skid buffer. With egress stalled it therefore stays 1.
 
 Configuration registers
 -----------------------
@@ -783,6 +791,10 @@ Configuration changes while trading are staged and committed together at an epoc
   0 and nothing drains, and is refused with SLVERR otherwise.
 - READ and WRITE of a state table are events of the sequence (see Event order). WRITE is allowed only
   while CONTROL.enable is 0. READ returns the current value including every earlier event.
+- A state-table command waits for a window whose report slot is idle. Reports and walker visits
+  come first, so the command is offered to the report slots of the 16 windows that begin after its
+  TABLE_COMMAND write is accepted. If none of them is idle, the command completes with SLVERR, sets
+  TABLE_STATUS.error and changes nothing. A report stream at full rate is never slowed by a command.
 - Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
   TABLE_STATUS.error. Selecting a row or way out of range is refused too.
 

@@ -1,6 +1,7 @@
 rtl/erd_pkg.sv
 rtl/erd_reset_sync.sv
 rtl/erd_sync.sv
+rtl/erd_phase_ring.sv
 rtl/erd_fifo.sv
 rtl/erd_sram_sp.sv
 rtl/erd_booth_recode.sv

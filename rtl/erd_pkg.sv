@@ -51,6 +51,7 @@ package erd_pkg;
   localparam int unsigned AUDIT_FIFO_DEPTH = 16;  // in 256-bit beats
   localparam int unsigned CANCEL_QUEUE_DEPTH = 4;  // gate cancel records
   localparam int unsigned STAGING_ROWS = 64;  // per bank
+  localparam int unsigned ACCESS_WAIT_WINDOWS = 16;  // state-table access, idle report slot search
 
   // FIELD WIDTHS
   localparam int unsigned BEAT_WIDTH = 256;
@@ -542,6 +543,15 @@ package erd_pkg;
     logic change;  // the accept image differs from the forwarded row
     logic valid;  // applied and pushed
   } order_image_t;
+
+  // ROUND ORDER
+  // Inside a round the earlier arrival applies first, and the report lane wins a tie.
+  function automatic logic report_goes_first(input event_kind_e order_kind,
+                                             input logic [PHASE_WIDTH-1:0] order_phase,
+                                             input event_kind_e report_kind,
+                                             input logic [PHASE_WIDTH-1:0] report_phase);
+    return report_kind != EVENT_NONE && (order_kind == EVENT_NONE || report_phase <= order_phase);
+  endfunction
 
   // HASHES
   // XOR fold of the key into set-index chunks, starting at bit 0.
