@@ -47,49 +47,55 @@ module erd_kill_walker
 
   // RING POINTERS
   // Wrap-bit ring pointers over the sets (High-Performance Superscalar CPU: Microarchitecture
-  // Analysis and Design, section 9.3). The confirm pointer passes a set only on a visit to it that
-  // marked nothing, and a lap ends when it reaches the lap end, one wrap ahead of where it began.
-  logic [POINTER_WIDTH-1:0] confirm_q;
-  logic [POINTER_WIDTH-1:0] confirm_d;
-  logic [POINTER_WIDTH-1:0] launch_q;
-  logic [POINTER_WIDTH-1:0] launch_d;
+  // Analysis and Design, section 9.3). The walk stays on the current set until a visit to it marks
+  // nothing, and a lap ends when the current set reaches the lap end, one wrap ahead of its start.
+  logic [POINTER_WIDTH-1:0] current_q;
+  logic [POINTER_WIDTH-1:0] current_d;
   logic [POINTER_WIDTH-1:0] lap_end_q;
   logic [POINTER_WIDTH-1:0] lap_end_d;
   logic [QUIET_WIDTH-1:0] quiet_q;
   logic [QUIET_WIDTH-1:0] quiet_d;
-  logic walking_d;
+  logic active_q;
+  logic active_d;
+  logic settle_q;  // a new walk waits for the visits of the last one
+  logic settle_d;
 
   // IN FLIGHT
   logic [CREDIT_WIDTH-1:0] credit_q;
   logic [CREDIT_WIDTH-1:0] credit_d;
   logic [CREDIT_WIDTH-1:0] flight_q;
   logic [CREDIT_WIDTH-1:0] flight_d;
-  logic [CREDIT_WIDTH-1:0] squash_q;  // older visits whose results the pointers ignore
-  logic [CREDIT_WIDTH-1:0] squash_d;
+  logic [CREDIT_WIDTH-1:0] stale_q;  // visits in flight to a set already passed
+  logic [CREDIT_WIDTH-1:0] stale_d;
 
   // RESULTS
-  // Results return in launch order. After a rewind the first result that is not squashed is for the
-  // confirm set, so no set compare is needed (the checker verifies it).
+  // Results return in launch order, and every visit goes to the current set, so the first result
+  // after the stale ones is for the current set. Visits never run ahead of the current set, because a
+  // visit to a later set could mark its entry before the current set is finished.
   logic visit_result;
   logic result_counts;
-  logic confirm_step;
-  logic rewind;
+  logic step;
   logic restart;
+  logic start;
   logic walk_done;
   logic cancel_pop;
 
   assign visit_result = otable_kill_visit_mark_a1 || otable_kill_visit_done_a1;
-  assign result_counts = visit_result && squash_q == '0 && kill_regs_walking_q;
-  assign confirm_step = result_counts && otable_kill_visit_done_a1;
-  assign rewind = result_counts && otable_kill_visit_mark_a1;
+  assign result_counts = visit_result && stale_q == '0 && active_q;
+  assign step = result_counts && otable_kill_visit_done_a1;
 
   // WALK CONTROL
-  // A new kill or a rejected gate cancel starts a new lap from the current set. After a new kill
-  // the lap start follows the confirm pointer until the quiet windows have passed.
+  // A new kill or a rejected gate cancel starts a lap from the current set, or from set 0 when no
+  // walk runs. After a new kill the lap start follows the current set until the quiet windows pass.
   assign restart = kill_walker_rise || (otable_kill_rewalk_a1 && kill_walker_any_q);
-  assign walk_done = kill_regs_walking_q && quiet_q == '0 && confirm_q == lap_end_q;
-  assign walking_d = restart || (kill_regs_walking_q && !walk_done);
-  assign confirm_d = confirm_q + POINTER_WIDTH'(confirm_step);
+  assign start = restart && !active_q;
+  assign walk_done = active_q && quiet_q == '0 && current_q == lap_end_q;
+  assign active_d = restart || (active_q && !walk_done);
+
+  always_comb begin
+    current_d = current_q + POINTER_WIDTH'(step);
+    if (start) current_d = '0;
+  end
 
   always_comb begin
     quiet_d = quiet_q;
@@ -99,30 +105,27 @@ module erd_kill_walker
 
   always_comb begin
     lap_end_d = lap_end_q;
-    if (restart || quiet_q != '0 || !kill_regs_walking_q) begin
-      lap_end_d = {~confirm_d[POINTER_WIDTH-1], confirm_d[POINTER_WIDTH-2:0]};
+    if (restart || quiet_q != '0) begin
+      lap_end_d = {~current_d[POINTER_WIDTH-1], current_d[POINTER_WIDTH-2:0]};
     end
   end
 
   // LAUNCH
-  // A visit needs a credit, and no set past the lap end is launched.
-  assign kill_ingress_visit_valid = kill_regs_walking_q && credit_q != '0 && launch_q != lap_end_q;
-  assign kill_ingress_visit_set   = launch_q[OPEN_SET_WIDTH-1:0];
+  // A visit needs a credit, and no visit goes out once the current set reaches the lap end.
+  assign kill_ingress_visit_valid = active_q && !settle_q && credit_q != '0
+      && current_q != lap_end_q;
+  assign kill_ingress_visit_set = current_q[OPEN_SET_WIDTH-1:0];
 
-  always_comb begin
-    launch_d = launch_q;
-    if (!kill_regs_walking_q) launch_d = confirm_d;
-    else if (rewind) launch_d = confirm_q;
-    else if (ingress_kill_visit_taken) launch_d = launch_q + 1'b1;
-  end
-
-  // A rewind squashes every visit still in flight, including one taken in the same cycle.
+  // Visits in flight when the current set moves on, or when a walk starts, are stale. That includes
+  // one taken in the same cycle, because it went to the old set.
   always_comb begin
     flight_d = flight_q + CREDIT_WIDTH'(ingress_kill_visit_taken) - CREDIT_WIDTH'(visit_result);
-    squash_d = squash_q;
-    if (rewind) squash_d = flight_d;
-    else if (visit_result && squash_q != '0) squash_d = squash_q - 1'b1;
+    stale_d  = stale_q;
+    if (step || start) stale_d = flight_d;
+    else if (visit_result && stale_q != '0) stale_d = stale_q - 1'b1;
   end
+
+  assign settle_d = (start || settle_q) && stale_d != '0;
 
   // A marked visit keeps its credit until its cancel leaves the queue.
   assign credit_d = credit_q - CREDIT_WIDTH'(ingress_kill_visit_taken)
@@ -130,23 +133,25 @@ module erd_kill_walker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      confirm_q           <= '0;
-      launch_q            <= '0;
+      current_q           <= '0;
       lap_end_q           <= '0;
       quiet_q             <= '0;
+      active_q            <= 1'b0;
+      settle_q            <= 1'b0;
       kill_regs_walking_q <= 1'b0;
       credit_q            <= CREDITS;
       flight_q            <= '0;
-      squash_q            <= '0;
+      stale_q             <= '0;
     end else begin
-      confirm_q           <= confirm_d;
-      launch_q            <= launch_d;
+      current_q           <= current_d;
       lap_end_q           <= lap_end_d;
       quiet_q             <= quiet_d;
-      kill_regs_walking_q <= walking_d;
+      active_q            <= active_d;
+      settle_q            <= settle_d;
+      kill_regs_walking_q <= active_d || credit_d != CREDITS;
       credit_q            <= credit_d;
       flight_q            <= flight_d;
-      squash_q            <= squash_d;
+      stale_q             <= stale_d;
     end
   end
 

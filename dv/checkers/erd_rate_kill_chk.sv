@@ -33,11 +33,15 @@ module erd_rate_kill_chk
     input logic                     kill_eval_session_rate_a1,
     input logic  [REFILL_WIDTH-1:0] kill_expo_refill_w4,
 
-    input logic                      kill_ingress_visit_valid,
-    input logic [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
-    input logic                      ingress_kill_visit_taken,
-    input logic                      otable_kill_visit_done_a1,
-    input logic                      otable_kill_visit_mark_a1,
+    input logic                              kill_ingress_visit_valid,
+    input logic         [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
+    input logic                              ingress_kill_visit_taken,
+    input logic                              otable_kill_visit_done_a1,
+    input logic                              otable_kill_visit_mark_a1,
+    // Only the keys of the marked entry are checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input order_entry_t                      otable_kill_visit_entry_a1,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic         kill_ingress_cancel_valid,
     input order_beat0_t kill_ingress_cancel_record,
@@ -46,11 +50,12 @@ module erd_rate_kill_chk
     // internal
     input logic                     kill_pin_sync,
     input logic                     kill_walker_rise,
-    input logic [POINTER_WIDTH-1:0] walker_confirm_q,
-    input logic [POINTER_WIDTH-1:0] walker_launch_q,
+    input logic [POINTER_WIDTH-1:0] walker_current_q,
+    input logic                     walker_active_q,
+    input logic                     walker_start,
     input logic [ CREDIT_WIDTH-1:0] walker_credit_q,
     input logic [ CREDIT_WIDTH-1:0] walker_flight_q,
-    input logic [ CREDIT_WIDTH-1:0] walker_squash_q,
+    input logic [ CREDIT_WIDTH-1:0] walker_stale_q,
     input logic                     cancel_push_ready,
     input logic [ CREDIT_WIDTH-1:0] cancel_fill_count
 );
@@ -63,7 +68,12 @@ module erd_rate_kill_chk
   logic result_in_window_q;
   logic [SESSION_FIELD_WIDTH-1:0] sampled_session_w1;
   logic [SESSION_FIELD_WIDTH-1:0] sampled_session_w2;
-  logic [POINTER_WIDTH-1:0] launch_ahead;
+  logic [OPEN_SET_WIDTH-1:0] result_set;
+  logic [OPEN_SET_WIDTH-1:0] result_step;
+  logic [OPEN_SET_WIDTH-1:0] last_result_set_q;
+  logic result_seen_q;
+  logic fresh_result_q;
+  logic fresh_launch_q;
   logic [CREDIT_WIDTH+1:0] credit_sum;
   logic write_session_set;
   logic write_session_rise;
@@ -72,7 +82,8 @@ module erd_rate_kill_chk
 
   assign window_end = ingress_all_phase_q == LAST_PHASE;
   assign visit_result = otable_kill_visit_mark_a1 || otable_kill_visit_done_a1;
-  assign launch_ahead = walker_launch_q - walker_confirm_q;
+  assign result_set = eval_all_apply_event_a1.access.row[OPEN_SET_WIDTH-1:0];
+  assign result_step = result_set - last_result_set_q;
   assign credit_sum = (CREDIT_WIDTH + 2)'(walker_credit_q) + (CREDIT_WIDTH + 2)'(walker_flight_q)
       + (CREDIT_WIDTH + 2)'(cancel_fill_count);
   assign write_session_set = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION;
@@ -89,10 +100,18 @@ module erd_rate_kill_chk
       result_in_window_q <= 1'b0;
       sampled_session_w1 <= '0;
       sampled_session_w2 <= '0;
+      last_result_set_q  <= '0;
+      result_seen_q      <= 1'b0;
+      fresh_result_q     <= 1'b0;
+      fresh_launch_q     <= 1'b0;
     end else begin
       result_in_window_q <= !window_end && (result_in_window_q || visit_result);
       if (ingress_all_phase_q == '0) sampled_session_w1 <= ingress_kill_session_q;
       if (window_end) sampled_session_w2 <= sampled_session_w1;
+      if (visit_result) last_result_set_q <= result_set;
+      result_seen_q <= result_seen_q || visit_result;
+      fresh_result_q <= walker_start || (fresh_result_q && !(visit_result && walker_stale_q == '0));
+      fresh_launch_q <= walker_start || (fresh_launch_q && !ingress_kill_visit_taken);
     end
   end
 
@@ -185,8 +204,8 @@ module erd_rate_kill_chk
   credit_sum_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_sum == (CREDIT_WIDTH + 2)'(CANCEL_QUEUE_DEPTH));
-  squash_range_a :
-  assert property (@(posedge clk) disable iff (!rst_n) walker_squash_q <= walker_flight_q);
+  stale_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) walker_stale_q <= walker_flight_q);
 
   // VISITS
   visit_taken_a :
@@ -204,15 +223,50 @@ module erd_rate_kill_chk
   assert property (@(posedge clk) disable iff (!rst_n) visit_result |-> walker_flight_q != '0);
   visit_result_set_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      visit_result && walker_squash_q == '0 && kill_regs_walking_q
-      |-> eval_all_apply_event_a1.access.row[OPEN_SET_WIDTH-1:0]
-      == walker_confirm_q[OPEN_SET_WIDTH-1:0]);
-  launch_ahead_a :
+      visit_result && walker_stale_q == '0 && walker_active_q
+      |-> result_set == walker_current_q[OPEN_SET_WIDTH-1:0]);
+  visit_current_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch_ahead <= POINTER_WIDTH'(CANCEL_QUEUE_DEPTH));
+      kill_ingress_visit_valid |-> kill_ingress_visit_set == walker_current_q[OPEN_SET_WIDTH-1:0]);
   idle_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !kill_regs_walking_q |-> walker_flight_q == '0 && !kill_ingress_visit_valid);
+      !walker_active_q |-> !kill_ingress_visit_valid);
+
+  // VISIT ORDER
+  // A walk from idle begins at set 0, and results move through the sets in ascending order, one
+  // set at a time, with stale results on the set just passed. The queue keeps result order.
+  start_set_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_kill_visit_taken && fresh_launch_q |-> kill_ingress_visit_set == '0);
+  first_result_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visit_result && walker_stale_q == '0 && fresh_result_q |-> result_set == '0);
+  stale_result_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visit_result && walker_stale_q != '0 && result_seen_q |-> result_set == last_result_set_q);
+  result_ascending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      visit_result && walker_stale_q == '0 && !fresh_result_q && result_seen_q
+      |-> result_step == '0 || result_step == OPEN_SET_WIDTH'(1));
+  mark_in_set_a :
+  assert property (@(posedge clk) disable iff (!rst_n) otable_kill_visit_mark_a1 |-> open_set_hash(
+      otable_kill_visit_entry_a1.session, otable_kill_visit_entry_a1.client_order_id
+  ) == result_set);
+
+  // WALKING STATUS
+  // Walking holds until the walk has ended, every visit has returned and the last gate cancel has
+  // left the queue for the egress skid.
+  walking_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_regs_walking_q == (walker_active_q || walker_flight_q != '0 || cancel_fill_count != '0));
+  walking_cancel_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_ingress_cancel_valid |-> kill_regs_walking_q);
+  walking_fall_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_regs_walking_q && !walker_active_q && !walker_start && cancel_fill_count != '0
+      && !(cancel_fill_count == CREDIT_WIDTH'(1) && kill_ingress_cancel_valid
+      && ingress_kill_cancel_ready) |=> kill_regs_walking_q);
 
   // CANCEL QUEUE
   cancel_room_a :

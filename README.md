@@ -115,8 +115,6 @@ make pnr and the gate-level netlist test have not been run. Timing details are i
   write response can wait without bound.
 - The fill release product is formed in the open-order table and passed to erd_exposure as a finished
   image, rather than as Booth partial products into the credit carry-save sum.
-- Gate cancels of one walk are not issued strictly in set order, and STATUS.walking drops before the
-  cancel queue has drained.
 - No top-level test reaches the short-sell restriction reason (0x26); only the erd_exposure unit
   testbench raises it.
 - No test reads a state table through the table window while orders flow.
