@@ -80,7 +80,7 @@ block                assumption
 all                  reset is low in the first cycle
 erd_fwd_history      the tracked way is below ``WAYS_USED``
 erd_verdict_wheel    the cycle stamp steps by one every cycle, from any start value
-erd_verdict_wheel    a decide comes 2 to 30 cycles after its first beat (the gate decides within 19)
+erd_verdict_wheel    a decide comes 2 to 30 cycles after its first beat (the gate writes 18 to 21)
 erd_verdict_wheel    at most one order per four-cycle window among the orders not yet released
 erd_egress_skid      a client beat is pushed only while ``client_free_count`` is not zero
 ===================  ==================================================================================

@@ -1,43 +1,50 @@
-// Check evaluator: apply sub-slot schedule, reason priority and decide, and verdict release.
+// Check evaluator: static checks, decide in the last loop stage, reason priority and verdict release.
 module erd_check_eval
   import erd_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic             [        PHASE_WIDTH-1:0] ingress_all_phase_q,
-    input  logic             [  CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q,
-    input  lane_t                                      ingress_all_order_w2,
-    input  lane_t                                      ingress_all_order_w3,
-    input  lane_t                                      ingress_all_order_w4,
-    input  lane_t                                      ingress_all_report_w4,
-    input  instrument_row_t                            tables_all_order_instrument_w2,
-    input  account_row_t                               tables_all_order_account_w2,
-    input  ref_row_t                                   price_all_order_ref_w2,
-    input  session_config_t  [           SESSIONS-1:0] regs_all_session_q,
-    input  global_config_t                             regs_all_global_q,
-    input  static_products_t                           mul_eval_checks_w4,
-    input  order_products_t                            mul_all_order_products_w4,
-    input  order_flags_t                               otable_eval_flags_a1,
-    input  exposure_flags_t                            expo_eval_flags_a1,
-    input  logic                                       kill_eval_session_rate_a1,
-    output logic                                       eval_all_apply_valid_a0,
-    output logic                                       eval_all_apply_report_a0,
-    output lane_t                                      eval_all_apply_event_a0,
-    output logic                                       eval_all_apply_valid_a1,
-    output logic                                       eval_all_apply_report_a1,
-    output lane_t                                      eval_all_apply_event_a1,
-    output logic                                       eval_all_apply_accept_a1,
-    output reason_e                                    eval_all_apply_reason_a1,
-    output logic                                       verdict_valid,
-    output logic                                       verdict_accept,
-    output logic             [       REASON_WIDTH-1:0] verdict_reason,
-    output logic             [SESSION_FIELD_WIDTH-1:0] verdict_session,
-    output logic             [         COID_WIDTH-1:0] verdict_client_order_id,
-    output logic             [     SEQUENCE_WIDTH-1:0] verdict_sequence
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q,
+
+    // LANES AND CONFIGURATION
+    input lane_t                           ingress_all_order_w2,
+    input lane_t                           ingress_all_order_w3,
+    // Only the kind and type of the round's order, and the verdict fields after it, are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input lane_t                           ingress_all_order_w4,
+    input lane_t                           ingress_all_order_w5,
+    // verilator lint_on UNUSEDSIGNAL
+    input instrument_row_t                 tables_all_order_instrument_w2,
+    input account_row_t                    tables_all_order_account_w2,
+    input ref_row_t                        price_all_order_ref_w2,
+    input session_config_t  [SESSIONS-1:0] regs_all_session_q,
+    input global_config_t                  regs_all_global_q,
+    input static_products_t                mul_eval_checks_w4,
+    input order_products_t                 mul_all_order_products_w4,
+
+    // LOOP FLAGS
+    input order_flags_t    otable_eval_flags_l3,
+    input exposure_flags_t expo_eval_flags_l3,        // combinational from the exposure compares
+    input logic            kill_eval_session_rate_l3,
+
+    // DECISION
+    output logic    eval_otable_accept_l4,
+    output logic    eval_expo_accept_l4,
+    output logic    eval_kill_accept_l4,
+    output reason_e eval_audit_reason_l5,
+
+    // VERDICT
+    output logic                           verdict_valid,
+    output logic                           verdict_accept,
+    output logic [       REASON_WIDTH-1:0] verdict_reason,
+    output logic [SESSION_FIELD_WIDTH-1:0] verdict_session,
+    output logic [         COID_WIDTH-1:0] verdict_client_order_id,
+    output logic [     SEQUENCE_WIDTH-1:0] verdict_sequence
 );
 
-  localparam logic [PHASE_WIDTH-1:0] PHASE_A_FIRST = 2'd0;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_B_FIRST = 2'd2;
+  localparam int PHASE_L0 = 0;  // also L4
+  localparam int PHASE_L1 = 1;  // also L5
+  localparam int PHASE_L3 = 3;
 
   // LOOP REASONS
   // The loop codes are consecutive from DUPLICATE, so a flag's position is its code offset.
@@ -83,65 +90,25 @@ module erd_check_eval
       REASON_REPLACE_PENDING
   );
 
-  // SUB-SLOT SCHEDULE
-  logic                        order_present_w4;
-  logic                        report_present_w4;
-  logic                        report_first_w4;
+  // PHASE
+  logic [PHASES-1:0] phase_one_hot_q;
 
-  // DECIDE
-  logic                        static_decide_reject_w4;
-  reason_e                     static_decide_reason_w4;
-  logic     [LOOP_REASONS-1:0] flag_mask;
-  logic     [LOOP_REASONS-1:0] flag_mask_w4;
-  logic     [LOOP_REASONS-1:0] loop_flags_a1;
-  logic     [LOOP_REASONS-1:0] loop_fails_a1;
-  reason_e                     loop_reason_a1;
-  logic                        order_decide_a1;
-  verdict_t                    decide_wheel_verdict_a1;
-
-  // SUB-SLOT SCHEDULE
-  // The earlier arrival takes sub-slot A and a report wins a tie. A lone event always takes A.
-  assign order_present_w4 = ingress_all_order_w4.kind != EVENT_NONE;
-  assign report_present_w4 = ingress_all_report_w4.kind != EVENT_NONE;
-  assign report_first_w4 = report_present_w4 && (!order_present_w4
-      || ingress_all_report_w4.arrival_phase <= ingress_all_order_w4.arrival_phase);
-
-  always_comb begin
-    eval_all_apply_valid_a0  = 1'b0;
-    eval_all_apply_report_a0 = report_first_w4;
-    unique case (ingress_all_phase_q)
-      PHASE_A_FIRST: eval_all_apply_valid_a0 = order_present_w4 || report_present_w4;
-      PHASE_B_FIRST: begin
-        eval_all_apply_valid_a0  = order_present_w4 && report_present_w4;
-        eval_all_apply_report_a0 = !report_first_w4;
-      end
-      default: ;
-    endcase
-  end
-
-  assign eval_all_apply_event_a0 = eval_all_apply_report_a0 ? ingress_all_report_w4
-                                                            : ingress_all_order_w4;
-
-  // The lanes hold for the whole window, so a1 selects from them again rather than copying the
-  // record.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eval_all_apply_valid_a1  <= 1'b0;
-      eval_all_apply_report_a1 <= 1'b0;
-    end else begin
-      eval_all_apply_valid_a1  <= eval_all_apply_valid_a0;
-      eval_all_apply_report_a1 <= eval_all_apply_report_a0;
-    end
-  end
-
-  assign eval_all_apply_event_a1 = eval_all_apply_report_a1 ? ingress_all_report_w4
-                                                            : ingress_all_order_w4;
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      // verilator lint_off PINCONNECTEMPTY
+      .phase_q        (),                // only the one-hot decode is used
+      // verilator lint_on PINCONNECTEMPTY
+      .phase_one_hot_q(phase_one_hot_q)
+  );
 
   // STATIC CHECKS
+  logic    static_decide_reject_w4;
+  reason_e static_decide_reason_w4;
+
   erd_static_checks u_static_checks (
       .clk                           (clk),
       .rst_n                         (rst_n),
-      .ingress_all_phase_q           (ingress_all_phase_q),
       .ingress_all_order_w2          (ingress_all_order_w2),
       .ingress_all_order_w3          (ingress_all_order_w3),
       .tables_all_order_instrument_w2(tables_all_order_instrument_w2),
@@ -156,6 +123,11 @@ module erd_check_eval
   );
 
   // FLAG MASK BY ORDER TYPE
+  // A round without an order gets an empty mask and an order flag of zero.
+  logic [LOOP_REASONS-1:0] flag_mask;
+  logic [LOOP_REASONS-1:0] flag_mask_w4;
+  logic                    order_present_w4;
+
   always_comb begin
     unique case (ingress_all_order_w4.event_type)
       ORDER_NEW:     flag_mask = NEW_FLAGS;
@@ -166,64 +138,113 @@ module erd_check_eval
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flag_mask_w4 <= '0;
-    else if (ingress_all_phase_q == PHASE_A_FIRST) flag_mask_w4 <= flag_mask;
+    if (!rst_n) begin
+      flag_mask_w4     <= '0;
+      order_present_w4 <= 1'b0;
+    end else if (phase_one_hot_q[PHASE_L0]) begin
+      flag_mask_w4     <= flag_mask;
+      order_present_w4 <= ingress_all_order_w4.kind == EVENT_ORDER;
+    end
   end
 
-  // DECIDE
+  // DECIDE, L3
+  // The exposure flags come straight from the exposure compares, so only the mask and one OR
+  // follow them before the decision flops.
+  logic [LOOP_REASONS-1:0] loop_flags_l3;
+  logic [LOOP_REASONS-1:0] loop_fails_l3;
+  logic                    decide_accept_l3;
+
   always_comb begin
-    loop_flags_a1 = '0;
-    loop_flags_a1[flag_of(REASON_DUPLICATE)] = otable_eval_flags_a1.duplicate;
-    loop_flags_a1[flag_of(REASON_UNKNOWN_ORDER)] = otable_eval_flags_a1.unknown_order;
-    loop_flags_a1[flag_of(REASON_CANCEL_PENDING)] = otable_eval_flags_a1.cancel_pending;
-    loop_flags_a1[flag_of(REASON_REPLACE_PENDING)] = otable_eval_flags_a1.replace_pending;
-    loop_flags_a1[flag_of(REASON_ORDER_SET_FULL)] = otable_eval_flags_a1.set_full;
-    loop_flags_a1[flag_of(REASON_POSITION_SET_FULL)] = expo_eval_flags_a1.set_full;
-    loop_flags_a1[flag_of(REASON_SHORT_SELL_RESTRICTED)] = expo_eval_flags_a1.short_sell_restricted;
-    loop_flags_a1[flag_of(REASON_LONG_LIMIT)] = expo_eval_flags_a1.long_limit;
-    loop_flags_a1[flag_of(REASON_SHORT_LIMIT)] = expo_eval_flags_a1.short_limit;
-    loop_flags_a1[flag_of(REASON_CREDIT_OVERFLOW)] = expo_eval_flags_a1.credit_overflow;
-    loop_flags_a1[flag_of(REASON_CREDIT_LIMIT)] = expo_eval_flags_a1.credit_limit;
-    loop_flags_a1[flag_of(REASON_SESSION_RATE)] = kill_eval_session_rate_a1;
-    loop_flags_a1[flag_of(REASON_ACCOUNT_RATE)] = expo_eval_flags_a1.account_rate;
+    loop_flags_l3 = '0;
+    loop_flags_l3[flag_of(REASON_DUPLICATE)] = otable_eval_flags_l3.duplicate;
+    loop_flags_l3[flag_of(REASON_UNKNOWN_ORDER)] = otable_eval_flags_l3.unknown_order;
+    loop_flags_l3[flag_of(REASON_CANCEL_PENDING)] = otable_eval_flags_l3.cancel_pending;
+    loop_flags_l3[flag_of(REASON_REPLACE_PENDING)] = otable_eval_flags_l3.replace_pending;
+    loop_flags_l3[flag_of(REASON_ORDER_SET_FULL)] = otable_eval_flags_l3.set_full;
+    loop_flags_l3[flag_of(REASON_POSITION_SET_FULL)] = expo_eval_flags_l3.set_full;
+    loop_flags_l3[flag_of(REASON_SHORT_SELL_RESTRICTED)] = expo_eval_flags_l3.short_sell_restricted;
+    loop_flags_l3[flag_of(REASON_LONG_LIMIT)] = expo_eval_flags_l3.long_limit;
+    loop_flags_l3[flag_of(REASON_SHORT_LIMIT)] = expo_eval_flags_l3.short_limit;
+    loop_flags_l3[flag_of(REASON_CREDIT_OVERFLOW)] = expo_eval_flags_l3.credit_overflow;
+    loop_flags_l3[flag_of(REASON_CREDIT_LIMIT)] = expo_eval_flags_l3.credit_limit;
+    loop_flags_l3[flag_of(REASON_SESSION_RATE)] = kill_eval_session_rate_l3;
+    loop_flags_l3[flag_of(REASON_ACCOUNT_RATE)] = expo_eval_flags_l3.account_rate;
   end
 
-  assign loop_fails_a1 = loop_flags_a1 & flag_mask_w4;
+  assign loop_fails_l3 = loop_flags_l3 & flag_mask_w4;
+  assign decide_accept_l3 = order_present_w4 && !static_decide_reject_w4 && loop_fails_l3 == '0;
+
+  // DECISION COPIES, L4
+  // Each consumer unit gets its own flop, so the decision net stays short.
+  logic    [LOOP_REASONS-1:0] loop_fails_l4;
+  logic                       order_present_l4;
+  reason_e                    static_reason_l4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_otable_accept_l4 <= 1'b0;
+      eval_expo_accept_l4   <= 1'b0;
+      eval_kill_accept_l4   <= 1'b0;
+      loop_fails_l4         <= '0;
+      order_present_l4      <= 1'b0;
+      static_reason_l4      <= REASON_NONE;
+    end else if (phase_one_hot_q[PHASE_L3]) begin
+      eval_otable_accept_l4 <= decide_accept_l3;
+      eval_expo_accept_l4   <= decide_accept_l3;
+      eval_kill_accept_l4   <= decide_accept_l3;
+      loop_fails_l4         <= loop_fails_l3;
+      order_present_l4      <= order_present_w4;
+      static_reason_l4      <= static_decide_reason_w4;
+    end
+  end
+
+  // REASON, L4
+  // A static reason outranks every loop reason, and a lower loop code outranks a higher one.
+  reason_e loop_reason_l4;
+  reason_e order_reason_l4;
 
   always_comb begin
-    loop_reason_a1 = REASON_NONE;
+    loop_reason_l4 = REASON_NONE;
     for (int flag = LOOP_REASONS - 1; flag >= 0; flag--) begin
-      if (loop_fails_a1[flag]) loop_reason_a1 = reason_e'(REASON_DUPLICATE + REASON_WIDTH'(flag));
+      if (loop_fails_l4[flag]) loop_reason_l4 = reason_e'(REASON_DUPLICATE + REASON_WIDTH'(flag));
     end
   end
-
-  assign order_decide_a1 = eval_all_apply_valid_a1 && !eval_all_apply_report_a1;
 
   always_comb begin
-    eval_all_apply_accept_a1 = eval_all_apply_valid_a1;
-    eval_all_apply_reason_a1 = REASON_NONE;
-    if (order_decide_a1) begin
-      eval_all_apply_accept_a1 = !static_decide_reject_w4 && loop_fails_a1 == '0;
-      eval_all_apply_reason_a1 = static_decide_reject_w4 ? static_decide_reason_w4 : loop_reason_a1;
+    order_reason_l4 = REASON_NONE;
+    if (order_present_l4) begin
+      order_reason_l4 = static_reason_l4 != REASON_NONE ? static_reason_l4 : loop_reason_l4;
     end
   end
 
-  // VERDICT
-  assign decide_wheel_verdict_a1 = '{
-          sequence_number: ingress_all_order_w4.sequence_number,
-          client_order_id: ingress_all_order_w4.client_order_id,
-          session: ingress_all_order_w4.session,
-          reason: eval_all_apply_reason_a1,
-          accept: eval_all_apply_accept_a1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eval_audit_reason_l5 <= REASON_NONE;
+    else if (phase_one_hot_q[PHASE_L0]) eval_audit_reason_l5 <= order_reason_l4;
+  end
+
+  // VERDICT WHEEL, L5
+  // The order is in the w5 lane for the whole of W+5, and an accepted order has reason NONE.
+  logic     decide_wheel_valid_l5;
+  verdict_t decide_wheel_verdict_l5;
+
+  assign decide_wheel_valid_l5 = phase_one_hot_q[PHASE_L1]
+      && ingress_all_order_w5.kind == EVENT_ORDER;
+
+  assign decide_wheel_verdict_l5 = '{
+          sequence_number: ingress_all_order_w5.sequence_number,
+          client_order_id: ingress_all_order_w5.client_order_id,
+          session: ingress_all_order_w5.session,
+          reason: eval_audit_reason_l5,
+          accept: eval_audit_reason_l5 == REASON_NONE
       };
 
   erd_verdict_wheel u_verdict_wheel (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ingress_all_cycle_q    (ingress_all_cycle_q),
-      .decide_wheel_valid_a1  (order_decide_a1),
-      .decide_wheel_arrival_a1(ingress_all_order_w4.arrival_cycle),
-      .decide_wheel_verdict_a1(decide_wheel_verdict_a1),
+      .decide_wheel_valid_l5  (decide_wheel_valid_l5),
+      .decide_wheel_arrival_l5(ingress_all_order_w5.arrival_cycle),
+      .decide_wheel_verdict_l5(decide_wheel_verdict_l5),
       .verdict_valid          (verdict_valid),
       .verdict_accept         (verdict_accept),
       .verdict_reason         (verdict_reason),

@@ -32,8 +32,10 @@ rtl/erd_bucket_update.sv
 rtl/erd_exposure_update.sv
 rtl/erd_exposure_figures.sv
 rtl/erd_exposure.sv
+rtl/erd_refill_mul.sv
 rtl/erd_token_buckets.sv
 rtl/erd_kill_walker.sv
 rtl/erd_rate_kill.sv
+rtl/erd_audit_counters.sv
 rtl/erd_audit.sv
 rtl/erd_gate.sv

@@ -143,37 +143,33 @@ module erd_gate
   order_products_t mul_all_order_products_w4;
   report_products_t mul_all_report_products_w4;
 
-  // APPLY SUB-SLOT
-  logic eval_all_apply_valid_a0;
-  logic eval_all_apply_report_a0;
-  lane_t eval_all_apply_event_a0;
-  logic eval_all_apply_valid_a1;
-  logic eval_all_apply_report_a1;
-  lane_t eval_all_apply_event_a1;
-  logic eval_all_apply_accept_a1;
-  reason_e eval_all_apply_reason_a1;
+  // DECISION
+  logic eval_otable_accept_l4;
+  logic eval_expo_accept_l4;
+  logic eval_kill_accept_l4;
+  reason_e eval_audit_reason_l5;
 
   // LOOP FLAGS AND IMAGES
   logic otable_expo_hit_a0;
   order_entry_t otable_expo_old_entry_a0;
   order_entry_t otable_expo_new_entry_a0;
-  order_flags_t otable_eval_flags_a1;
-  exposure_flags_t expo_eval_flags_a1;
-  logic kill_eval_session_rate_a1;
-  logic [TOKEN_WIDTH:0] kill_expo_refill_w4;
+  order_flags_t otable_eval_flags_l3;
+  exposure_flags_t expo_eval_flags_l3;
+  logic kill_eval_session_rate_l3;
+  logic [TOKEN_WIDTH:0] kill_expo_refill_l1;
   logic [TOD_WIDTH-1:0] expo_kill_bucket_time_w3;
 
   // WALKER
-  logic otable_kill_visit_done_a1;
-  logic otable_kill_visit_mark_a1;
-  order_entry_t otable_kill_visit_entry_a1;
-  logic otable_kill_rewalk_a1;
+  logic otable_kill_visit_valid_l5;
+  logic otable_kill_visit_mark_l5;
+  order_entry_t otable_kill_visit_entry_l5;
+  logic otable_kill_rewalk_l5;
 
   // AUDIT AND COUNTERS
-  logic otable_audit_report_hit_a1;
-  logic otable_audit_overfill_a1;
-  logic expo_audit_valid_a2;
-  audit_figures_t expo_audit_figures_a2;
+  logic otable_audit_report_hit_l5;
+  logic otable_audit_overfill_l5;
+  audit_figures_t expo_audit_order_figures_l5;
+  audit_figures_t expo_audit_report_figures_l5;
   logic [7:0] regs_audit_counter_index;
   logic [31:0] audit_regs_counter_value;
 
@@ -340,12 +336,11 @@ module erd_gate
   erd_check_eval u_check_eval (
       .clk                           (clk),
       .rst_n                         (gate_rst_n),
-      .ingress_all_phase_q           (ingress_all_phase_q),
       .ingress_all_cycle_q           (ingress_all_cycle_q),
       .ingress_all_order_w2          (ingress_all_order_w2),
       .ingress_all_order_w3          (ingress_all_order_w3),
       .ingress_all_order_w4          (ingress_all_order_w4),
-      .ingress_all_report_w4         (ingress_all_report_w4),
+      .ingress_all_order_w5          (ingress_all_order_w5),
       .tables_all_order_instrument_w2(tables_all_order_instrument_w2),
       .tables_all_order_account_w2   (tables_all_order_account_w2),
       .price_all_order_ref_w2        (price_all_order_ref_w2),
@@ -353,17 +348,13 @@ module erd_gate
       .regs_all_global_q             (regs_all_global_q),
       .mul_eval_checks_w4            (mul_eval_checks_w4),
       .mul_all_order_products_w4     (mul_all_order_products_w4),
-      .otable_eval_flags_a1          (otable_eval_flags_a1),
-      .expo_eval_flags_a1            (expo_eval_flags_a1),
-      .kill_eval_session_rate_a1     (kill_eval_session_rate_a1),
-      .eval_all_apply_valid_a0       (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0      (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0       (eval_all_apply_event_a0),
-      .eval_all_apply_valid_a1       (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1      (eval_all_apply_report_a1),
-      .eval_all_apply_event_a1       (eval_all_apply_event_a1),
-      .eval_all_apply_accept_a1      (eval_all_apply_accept_a1),
-      .eval_all_apply_reason_a1      (eval_all_apply_reason_a1),
+      .otable_eval_flags_l3          (otable_eval_flags_l3),
+      .expo_eval_flags_l3            (expo_eval_flags_l3),
+      .kill_eval_session_rate_l3     (kill_eval_session_rate_l3),
+      .eval_otable_accept_l4         (eval_otable_accept_l4),
+      .eval_expo_accept_l4           (eval_expo_accept_l4),
+      .eval_kill_accept_l4           (eval_kill_accept_l4),
+      .eval_audit_reason_l5          (eval_audit_reason_l5),
       .verdict_valid                 (verdict_valid),
       .verdict_accept                (verdict_accept),
       .verdict_reason                (verdict_reason),
@@ -463,7 +454,6 @@ module erd_gate
       .clk                        (clk),
       .rst_n                      (gate_rst_n),
       .kill_pin                   (kill_pin),
-      .ingress_all_phase_q        (ingress_all_phase_q),
       .ingress_all_order_w2       (ingress_all_order_w2),
       .ingress_all_order_w3       (ingress_all_order_w3),
       .ingress_all_order_w4       (ingress_all_order_w4),
@@ -471,7 +461,7 @@ module erd_gate
       .regs_all_session_q         (regs_all_session_q),
       .tables_all_order_account_w2(tables_all_order_account_w2),
       .expo_kill_bucket_time_w3   (expo_kill_bucket_time_w3),
-      .kill_expo_refill_w4        (kill_expo_refill_w4),
+      .kill_expo_refill_l1        (kill_expo_refill_l1),
       .ingress_kill_session_q     (ingress_kill_session_q),
       .ingress_kill_account_q     (ingress_kill_account_q),
       .kill_ingress_killed        (kill_ingress_killed),
@@ -484,47 +474,40 @@ module erd_gate
       .kill_all_session_q         (kill_all_session_q),
       .kill_all_account_q         (kill_all_account_q),
       .kill_regs_walking_q        (kill_regs_walking_q),
-      .eval_all_apply_valid_a0    (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0   (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0    (eval_all_apply_event_a0),
-      .eval_all_apply_valid_a1    (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1   (eval_all_apply_report_a1),
-      .eval_all_apply_event_a1    (eval_all_apply_event_a1),
-      .eval_all_apply_accept_a1   (eval_all_apply_accept_a1),
-      .kill_eval_session_rate_a1  (kill_eval_session_rate_a1),
+      .eval_kill_accept_l4        (eval_kill_accept_l4),
+      .kill_eval_session_rate_l3  (kill_eval_session_rate_l3),
       .kill_ingress_visit_valid   (kill_ingress_visit_valid),
       .kill_ingress_visit_set     (kill_ingress_visit_set),
       .ingress_kill_visit_taken   (ingress_kill_visit_taken),
-      .otable_kill_visit_done_a1  (otable_kill_visit_done_a1),
-      .otable_kill_visit_mark_a1  (otable_kill_visit_mark_a1),
-      .otable_kill_visit_entry_a1 (otable_kill_visit_entry_a1),
-      .otable_kill_rewalk_a1      (otable_kill_rewalk_a1),
+      .otable_kill_visit_valid_l5 (otable_kill_visit_valid_l5),
+      .otable_kill_visit_mark_l5  (otable_kill_visit_mark_l5),
+      .otable_kill_visit_entry_l5 (otable_kill_visit_entry_l5),
+      .otable_kill_rewalk_l5      (otable_kill_rewalk_l5),
       .kill_ingress_cancel_valid  (kill_ingress_cancel_valid),
       .kill_ingress_cancel_record (kill_ingress_cancel_record),
       .ingress_kill_cancel_ready  (ingress_kill_cancel_ready)
   );
 
   erd_audit u_audit (
-      .clk                       (clk),
-      .rst_n                     (gate_rst_n),
-      .m_audit_tvalid            (m_audit_tvalid),
-      .m_audit_tready            (m_audit_tready),
-      .m_audit_tdata             (m_audit_tdata),
-      .m_audit_tlast             (m_audit_tlast),
-      .regs_all_epoch_q          (regs_all_epoch_q),
-      .eval_all_apply_valid_a1   (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1  (eval_all_apply_report_a1),
-      .eval_all_apply_event_a1   (eval_all_apply_event_a1),
-      .eval_all_apply_accept_a1  (eval_all_apply_accept_a1),
-      .eval_all_apply_reason_a1  (eval_all_apply_reason_a1),
-      .otable_audit_report_hit_a1(otable_audit_report_hit_a1),
-      .otable_audit_overfill_a1  (otable_audit_overfill_a1),
-      .otable_kill_visit_mark_a1 (otable_kill_visit_mark_a1),
-      .otable_kill_visit_entry_a1(otable_kill_visit_entry_a1),
-      .expo_audit_valid_a2       (expo_audit_valid_a2),
-      .expo_audit_figures_a2     (expo_audit_figures_a2),
-      .regs_audit_counter_index  (regs_audit_counter_index),
-      .audit_regs_counter_value  (audit_regs_counter_value)
+      .clk                         (clk),
+      .rst_n                       (gate_rst_n),
+      .m_audit_tvalid              (m_audit_tvalid),
+      .m_audit_tready              (m_audit_tready),
+      .m_audit_tdata               (m_audit_tdata),
+      .m_audit_tlast               (m_audit_tlast),
+      .regs_all_epoch_q            (regs_all_epoch_q),
+      .ingress_all_order_w4        (ingress_all_order_w4),
+      .ingress_all_order_w5        (ingress_all_order_w5),
+      .ingress_all_report_w4       (ingress_all_report_w4),
+      .otable_kill_visit_entry_l5  (otable_kill_visit_entry_l5),
+      .eval_audit_reason_l5        (eval_audit_reason_l5),
+      .otable_audit_report_hit_l5  (otable_audit_report_hit_l5),
+      .otable_audit_overfill_l5    (otable_audit_overfill_l5),
+      .otable_kill_visit_mark_l5   (otable_kill_visit_mark_l5),
+      .expo_audit_order_figures_l5 (expo_audit_order_figures_l5),
+      .expo_audit_report_figures_l5(expo_audit_report_figures_l5),
+      .regs_audit_counter_index    (regs_audit_counter_index),
+      .audit_regs_counter_value    (audit_regs_counter_value)
   );
 
 endmodule

@@ -5,9 +5,8 @@ module erd_kill_walker
     localparam int POINTER_WIDTH = OPEN_SET_WIDTH + 1,
     localparam int CREDIT_WIDTH  = $clog2(CANCEL_QUEUE_DEPTH) + 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input logic clk,
+    input logic rst_n,
 
     // KILL BITS
     input logic kill_walker_rise,  // a kill bit goes from 0 to 1 at the end of this cycle
@@ -17,13 +16,13 @@ module erd_kill_walker
     output logic                              kill_ingress_visit_valid,
     output logic         [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
     input  logic                              ingress_kill_visit_taken,
+    input  logic                              otable_kill_visit_valid_l5,
+    input  logic                              otable_kill_visit_mark_l5,
     // Only the keys of the marked entry are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  order_entry_t                      otable_kill_visit_entry_a1,
+    input  order_entry_t                      otable_kill_visit_entry_l5,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              otable_kill_visit_done_a1,
-    input  logic                              otable_kill_visit_mark_a1,
-    input  logic                              otable_kill_rewalk_a1,
+    input  logic                              otable_kill_rewalk_l5,
 
     // GATE CANCELS
     output logic         kill_ingress_cancel_valid,
@@ -33,17 +32,34 @@ module erd_kill_walker
     output logic kill_regs_walking_q
 );
 
-  localparam logic [PHASE_WIDTH-1:0] PHASE_WINDOW_LAST = 2'd3;
+  localparam int PHASE_L5 = 1;
+  localparam int PHASE_WINDOW_LAST = 3;
   localparam logic [CREDIT_WIDTH-1:0] CREDITS = CREDIT_WIDTH'(CANCEL_QUEUE_DEPTH);
 
-  // An order applies in round W+4 of its arrival window, so after five window ends every order that
-  // sampled the kill bits before the kill has applied.
+  // The last order that sampled the kill bits clear arrived at the latest in the cycle before the
+  // kill and applies in round W+4 of its window. A visit taken at the end of window V applies in
+  // round V+4 and returns at L5, phase 1 of V+5. Once five window ends have passed after the kill,
+  // every result still to come is of a visit that applied after that order, or in its round after
+  // it, so the lap may start.
   localparam int QUIET_WINDOWS = 5;
   localparam int QUIET_WIDTH = $clog2(QUIET_WINDOWS + 1);
 
+  // PHASE
+  logic [PHASES-1:0] phase_one_hot_q;
   logic window_end;
+  logic result_phase;
 
-  assign window_end = ingress_all_phase_q == PHASE_WINDOW_LAST;
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      // verilator lint_off PINCONNECTEMPTY
+      .phase_q        (),                // only the one-hot decode is used
+      // verilator lint_on PINCONNECTEMPTY
+      .phase_one_hot_q(phase_one_hot_q)
+  );
+
+  assign window_end   = phase_one_hot_q[PHASE_WINDOW_LAST];
+  assign result_phase = phase_one_hot_q[PHASE_L5];
 
   // RING POINTERS
   // Wrap-bit ring pointers over the sets (High-Performance Superscalar CPU: Microarchitecture
@@ -73,6 +89,9 @@ module erd_kill_walker
   // after the stale ones is for the current set. Visits never run ahead of the current set, because a
   // visit to a later set could mark its entry before the current set is finished.
   logic visit_result;
+  logic visit_mark;
+  logic visit_done;
+  logic rewalk;
   logic result_counts;
   logic step;
   logic restart;
@@ -80,14 +99,17 @@ module erd_kill_walker
   logic walk_done;
   logic cancel_pop;
 
-  assign visit_result = otable_kill_visit_mark_a1 || otable_kill_visit_done_a1;
+  assign visit_result = result_phase && otable_kill_visit_valid_l5;
+  assign visit_mark = visit_result && otable_kill_visit_mark_l5;
+  assign visit_done = visit_result && !otable_kill_visit_mark_l5;
+  assign rewalk = result_phase && otable_kill_rewalk_l5;
   assign result_counts = visit_result && stale_q == '0 && active_q;
-  assign step = result_counts && otable_kill_visit_done_a1;
+  assign step = result_counts && visit_done;
 
   // WALK CONTROL
   // A new kill or a rejected gate cancel starts a lap from the current set, or from set 0 when no
   // walk runs. After a new kill the lap start follows the current set until the quiet windows pass.
-  assign restart = kill_walker_rise || (otable_kill_rewalk_a1 && kill_walker_any_q);
+  assign restart = kill_walker_rise || (rewalk && kill_walker_any_q);
   assign start = restart && !active_q;
   assign walk_done = active_q && quiet_q == '0 && current_q == lap_end_q;
   assign active_d = restart || (active_q && !walk_done);
@@ -129,7 +151,7 @@ module erd_kill_walker
 
   // A marked visit keeps its credit until its cancel leaves the queue.
   assign credit_d = credit_q - CREDIT_WIDTH'(ingress_kill_visit_taken)
-      + CREDIT_WIDTH'(otable_kill_visit_done_a1) + CREDIT_WIDTH'(cancel_pop);
+      + CREDIT_WIDTH'(visit_done) + CREDIT_WIDTH'(cancel_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,11 +200,11 @@ module erd_kill_walker
     cancel_push_record                 = '0;
     cancel_push_record.kind            = KIND_ORDER;
     cancel_push_record.order_type      = ORDER_CANCEL;
-    cancel_push_record.side            = otable_kill_visit_entry_a1.side ? SIDE_SELL : SIDE_BUY;
-    cancel_push_record.session         = SESSION_FIELD_WIDTH'(otable_kill_visit_entry_a1.session);
-    cancel_push_record.account         = otable_kill_visit_entry_a1.account;
-    cancel_push_record.instrument      = otable_kill_visit_entry_a1.instrument;
-    cancel_push_record.client_order_id = otable_kill_visit_entry_a1.client_order_id;
+    cancel_push_record.side            = otable_kill_visit_entry_l5.side ? SIDE_SELL : SIDE_BUY;
+    cancel_push_record.session         = SESSION_FIELD_WIDTH'(otable_kill_visit_entry_l5.session);
+    cancel_push_record.account         = otable_kill_visit_entry_l5.account;
+    cancel_push_record.instrument      = otable_kill_visit_entry_l5.instrument;
+    cancel_push_record.client_order_id = otable_kill_visit_entry_l5.client_order_id;
   end
 
   erd_fifo #(
@@ -191,7 +213,7 @@ module erd_kill_walker
   ) u_cancel_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(otable_kill_visit_mark_a1),
+      .push_valid(visit_mark),
       .push_ready(cancel_push_ready),
       .push_data (cancel_push_record[CANCEL_KEY_WIDTH-1:0]),
       .pop_valid (kill_ingress_cancel_valid),

@@ -5,9 +5,8 @@ module erd_rate_kill
     input logic clk,
     input logic rst_n,
     input logic kill_pin,
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
 
-    // REFILL INPUTS
+    // BUCKET INPUTS
     input lane_t ingress_all_order_w2,
     input lane_t ingress_all_order_w3,
     input lane_t ingress_all_order_w4,
@@ -15,7 +14,7 @@ module erd_rate_kill
     input session_config_t [SESSIONS-1:0] regs_all_session_q,
     input account_row_t tables_all_order_account_w2,
     input logic [TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
-    output logic [TOKEN_WIDTH:0] kill_expo_refill_w4,
+    output logic [TOKEN_WIDTH:0] kill_expo_refill_l1,
 
     // KILL SAMPLING
     input  logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
@@ -33,24 +32,18 @@ module erd_rate_kill
     output logic  [           ACCOUNTS-1:0] kill_all_account_q,
     output logic                            kill_regs_walking_q,
 
-    // APPLY SUB-SLOT
-    input  logic  eval_all_apply_valid_a0,
-    input  logic  eval_all_apply_report_a0,
-    input  lane_t eval_all_apply_event_a0,
-    input  logic  eval_all_apply_valid_a1,
-    input  logic  eval_all_apply_report_a1,
-    input  lane_t eval_all_apply_event_a1,
-    input  logic  eval_all_apply_accept_a1,
-    output logic  kill_eval_session_rate_a1,
+    // SESSION BUCKET IN THE LOOP
+    input  logic eval_kill_accept_l4,
+    output logic kill_eval_session_rate_l3,
 
     // WALKER
     output logic                              kill_ingress_visit_valid,
     output logic         [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
     input  logic                              ingress_kill_visit_taken,
-    input  logic                              otable_kill_visit_done_a1,
-    input  logic                              otable_kill_visit_mark_a1,
-    input  order_entry_t                      otable_kill_visit_entry_a1,
-    input  logic                              otable_kill_rewalk_a1,
+    input  logic                              otable_kill_visit_valid_l5,
+    input  logic                              otable_kill_visit_mark_l5,
+    input  order_entry_t                      otable_kill_visit_entry_l5,
+    input  logic                              otable_kill_rewalk_l5,
 
     // GATE CANCELS
     output logic         kill_ingress_cancel_valid,
@@ -151,7 +144,6 @@ module erd_rate_kill
   erd_token_buckets u_token_buckets (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .ingress_all_phase_q        (ingress_all_phase_q),
       .ingress_all_order_w2       (ingress_all_order_w2),
       .ingress_all_order_w3       (ingress_all_order_w3),
       .ingress_all_order_w4       (ingress_all_order_w4),
@@ -159,32 +151,25 @@ module erd_rate_kill
       .regs_all_session_q         (regs_all_session_q),
       .tables_all_order_account_w2(tables_all_order_account_w2),
       .ingress_kill_session_q     (ingress_kill_session_q),
-      .eval_all_apply_event_a0    (eval_all_apply_event_a0),
-      .eval_all_apply_event_a1    (eval_all_apply_event_a1),
       .expo_kill_bucket_time_w3   (expo_kill_bucket_time_w3),
-      .kill_expo_refill_w4        (kill_expo_refill_w4),
-      .eval_all_apply_valid_a0    (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0   (eval_all_apply_report_a0),
-      .eval_all_apply_valid_a1    (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1   (eval_all_apply_report_a1),
-      .eval_all_apply_accept_a1   (eval_all_apply_accept_a1),
-      .kill_eval_session_rate_a1  (kill_eval_session_rate_a1)
+      .kill_expo_refill_l1        (kill_expo_refill_l1),
+      .eval_kill_accept_l4        (eval_kill_accept_l4),
+      .kill_eval_session_rate_l3  (kill_eval_session_rate_l3)
   );
 
   // WALKER
   erd_kill_walker u_kill_walker (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .ingress_all_phase_q       (ingress_all_phase_q),
       .kill_walker_rise          (kill_walker_rise),
       .kill_walker_any_q         (kill_walker_any_q),
       .kill_ingress_visit_valid  (kill_ingress_visit_valid),
       .kill_ingress_visit_set    (kill_ingress_visit_set),
       .ingress_kill_visit_taken  (ingress_kill_visit_taken),
-      .otable_kill_visit_entry_a1(otable_kill_visit_entry_a1),
-      .otable_kill_visit_done_a1 (otable_kill_visit_done_a1),
-      .otable_kill_visit_mark_a1 (otable_kill_visit_mark_a1),
-      .otable_kill_rewalk_a1     (otable_kill_rewalk_a1),
+      .otable_kill_visit_valid_l5(otable_kill_visit_valid_l5),
+      .otable_kill_visit_mark_l5 (otable_kill_visit_mark_l5),
+      .otable_kill_visit_entry_l5(otable_kill_visit_entry_l5),
+      .otable_kill_rewalk_l5     (otable_kill_rewalk_l5),
       .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
       .kill_ingress_cancel_record(kill_ingress_cancel_record),
       .ingress_kill_cancel_ready (ingress_kill_cancel_ready),

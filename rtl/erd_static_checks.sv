@@ -1,10 +1,9 @@
-// Static order checks on the configuration read, reduced to one reason ahead of the decide cycle.
+// Static order checks on the configuration read, reduced to one reason ahead of the loop round.
 module erd_static_checks
   import erd_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
     // The checks read only some fields of these records.
     // verilator lint_off UNUSEDSIGNAL
     input lane_t ingress_all_order_w2,
@@ -21,8 +20,8 @@ module erd_static_checks
     output reason_e static_decide_reason_w4  // from phase 1 of W+4
 );
 
-  localparam logic [PHASE_WIDTH-1:0] PHASE_WINDOW_FIRST = 2'd0;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_WINDOW_LAST = 2'd3;
+  localparam int PHASE_WINDOW_FIRST = 0;
+  localparam int PHASE_WINDOW_LAST = 3;
   localparam int unsigned MAX_AGE_WIDTH = $bits(regs_all_global_q.ref_max_age);
   localparam int unsigned MAX_NOTIONAL_WIDTH = $bits(tables_all_order_account_w2.max_notional);
 
@@ -67,8 +66,20 @@ module erd_static_checks
   logic                             notional_above_max;
   reason_e                          static_reason;
 
-  assign window_first = ingress_all_phase_q == PHASE_WINDOW_FIRST;
-  assign window_last  = ingress_all_phase_q == PHASE_WINDOW_LAST;
+  // PHASE
+  logic    [            PHASES-1:0] phase_one_hot_q;
+
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      // verilator lint_off PINCONNECTEMPTY
+      .phase_q        (),                // only the one-hot decode is used
+      // verilator lint_on PINCONNECTEMPTY
+      .phase_one_hot_q(phase_one_hot_q)
+  );
+
+  assign window_first = phase_one_hot_q[PHASE_WINDOW_FIRST];
+  assign window_last  = phase_one_hot_q[PHASE_WINDOW_LAST];
 
   // SESSION AND GLOBAL SAMPLES
   // An order uses the configuration in force at its read in W+1. A commit switches the registers
@@ -148,7 +159,7 @@ module erd_static_checks
 
   // W+4, FIRST CYCLE
   // N lands at the end of W+3, so the notional compare and the merge with the product checks take
-  // the first cycle of W+4, ahead of the earliest decide cycle.
+  // L0, well ahead of the decide stage.
   assign notional_above_max = mul_all_order_products_w4.notional > NOTIONAL_WIDTH'(max_notional_w4);
 
   always_comb begin

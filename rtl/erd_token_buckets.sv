@@ -1,46 +1,53 @@
-// Token bucket refills before the loop and the session buckets in the apply sub-slot.
+// Session buckets as loop variables of the round, and the session and account refill products.
 module erd_token_buckets
   import erd_pkg::*;
 #(
     localparam int REFILL_WIDTH = TOKEN_WIDTH + 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input logic clk,
+    input logic rst_n,
 
-    // The refills read only keys, times and error flags of the lanes.
+    // The refills read only keys, times, types and error flags of the lanes.
     // verilator lint_off UNUSEDSIGNAL
-    input  lane_t                                     ingress_all_order_w2,
-    input  lane_t                                     ingress_all_order_w3,
-    input  lane_t                                     ingress_all_order_w4,
-    input  lane_t                                     ingress_all_order_w5,
-    input  session_config_t [           SESSIONS-1:0] regs_all_session_q,
-    input  account_row_t                              tables_all_order_account_w2,
-    input  logic            [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    input  lane_t                                     eval_all_apply_event_a0,
-    input  lane_t                                     eval_all_apply_event_a1,
+    input lane_t                                     ingress_all_order_w2,
+    input lane_t                                     ingress_all_order_w3,
+    input lane_t                                     ingress_all_order_w4,
+    input lane_t                                     ingress_all_order_w5,
+    input session_config_t [           SESSIONS-1:0] regs_all_session_q,
+    input account_row_t                              tables_all_order_account_w2,
+    input logic            [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic            [          TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
-    output logic            [       REFILL_WIDTH-1:0] kill_expo_refill_w4,
 
-    input  logic eval_all_apply_valid_a0,
-    input  logic eval_all_apply_report_a0,
-    input  logic eval_all_apply_valid_a1,
-    input  logic eval_all_apply_report_a1,
-    input  logic eval_all_apply_accept_a1,
-    output logic kill_eval_session_rate_a1
+    // ACCOUNT REFILL
+    input  logic [   TOD_WIDTH-1:0] expo_kill_bucket_time_w3,  // phases 2 and 3 of W+3
+    output logic [REFILL_WIDTH-1:0] kill_expo_refill_l1,
+
+    // SESSION BUCKET IN THE LOOP
+    input  logic eval_kill_accept_l4,
+    output logic kill_eval_session_rate_l3
 );
 
-  localparam int PRODUCT_WIDTH = TOD_WIDTH + RATE_WIDTH;
-  localparam int PRODUCT_STAGES = 3;
+  // Refill schedule over the phases of one window. The session product belongs to the order in w2,
+  // the account product to the order in w3, so both share the subtractor and the multiplier.
+  localparam int PHASE_SESSION_TIME = 0;  // W+2, last session time
+  localparam int PHASE_SESSION_ELAPSED = 1;  // W+2
+  localparam int PHASE_SESSION_TREE = 2;  // W+2, also the account elapsed time of W+3
+  localparam int PHASE_ACCOUNT_TREE = 3;  // W+3, also the session refill of W+2
+  localparam int PHASE_ACCOUNT_REFILL = 0;  // W+4, L0
+
+  // Loop stages of the session bucket
+  localparam int PHASE_L0 = 0;  // also L4 of the round before
+  localparam int PHASE_L1 = 1;
+  localparam int PHASE_L2 = 2;
+  localparam int PHASE_L3 = 3;
+
+  localparam int ELAPSED_WIDTH = TOKEN_WIDTH + 2;
   localparam int LEVEL_SUM_WIDTH = TOKEN_WIDTH + 2;
   localparam int WHOLE_TOKEN_WIDTH = TOKEN_WIDTH - TOKEN_FRACTION_WIDTH;
 
-  localparam logic [PHASE_WIDTH-1:0] PHASE_SAMPLE = 2'd0;  // config in W+1, session time in W+2
-  localparam logic [PHASE_WIDTH-1:0] PHASE_ACCOUNT_PRODUCT = 2'd0;  // W+3
-  localparam logic [PHASE_WIDTH-1:0] PHASE_SESSION_PRODUCT = 2'd1;  // W+2
-  localparam logic [PHASE_WIDTH-1:0] PHASE_SESSION_CAPTURE = 2'd0;  // W+3
-  localparam logic [PHASE_WIDTH-1:0] PHASE_WINDOW_LAST = 2'd3;
+  // An elapsed time of 2^(TOKEN_WIDTH+1) ns or more saturates any nonzero rate, so it is clamped
+  // there and the multiplier stays narrow.
+  localparam logic [ELAPSED_WIDTH-1:0] ELAPSED_CLAMP = ELAPSED_WIDTH'(1) << REFILL_WIDTH;
 
   // LANE HELPERS
   // verilator lint_off UNUSEDSIGNAL
@@ -48,8 +55,8 @@ module erd_token_buckets
     return lane.kind == EVENT_ORDER && !lane.framing_error && !lane.bad_field;
   endfunction
 
-  function automatic logic session_in_range(lane_t lane);
-    return lane.session < SESSION_FIELD_WIDTH'(SESSIONS);
+  function automatic logic touches_session(lane_t lane);
+    return writes_bucket(lane) && lane.session < SESSION_FIELD_WIDTH'(SESSIONS);
   endfunction
 
   function automatic logic takes_token(lane_t lane);
@@ -57,17 +64,17 @@ module erd_token_buckets
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic [REFILL_WIDTH-1:0] saturate(logic [PRODUCT_WIDTH-1:0] product,
-                                                       logic backwards);
-    if (backwards) return '0;
-    if (product[PRODUCT_WIDTH-1:REFILL_WIDTH] != '0) return '1;
-    return product[REFILL_WIDTH-1:0];
-  endfunction
+  // PHASE
+  logic [PHASES-1:0] phase_one_hot_q;
 
-  logic window_end;
-  bucket_t [SESSIONS-1:0] session_bucket_q;
-
-  assign window_end = ingress_all_phase_q == PHASE_WINDOW_LAST;
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      // verilator lint_off PINCONNECTEMPTY
+      .phase_q        (),                // only the one-hot decode is used
+      // verilator lint_on PINCONNECTEMPTY
+      .phase_one_hot_q(phase_one_hot_q)
+  );
 
   // SESSION CONFIG SAMPLE
   // The session field of the newest first beat stays on ingress_kill_session_q until the next first
@@ -90,7 +97,7 @@ module erd_token_buckets
     if (!rst_n) begin
       session_rate_w1  <= '0;
       session_burst_w1 <= '0;
-    end else if (ingress_all_phase_q == PHASE_SAMPLE) begin
+    end else if (phase_one_hot_q[0]) begin
       session_rate_w1  <= session_sample.rate;
       session_burst_w1 <= session_sample.burst;
     end
@@ -103,7 +110,7 @@ module erd_token_buckets
       session_burst_w3 <= '0;
       session_burst_w4 <= '0;
       account_rate_w3  <= '0;
-    end else if (window_end) begin
+    end else if (phase_one_hot_q[PHASES-1]) begin
       session_rate_w2  <= session_rate_w1;
       session_burst_w2 <= session_burst_w1;
       session_burst_w3 <= session_burst_w2;
@@ -112,66 +119,67 @@ module erd_token_buckets
     end
   end
 
-  // LAST BUCKET TIME
-  // Orders of the three windows before W are not in the state read at W+2 yet. The youngest of them
-  // on the same bucket gives the time, else the bucket itself.
-  logic [2:0] older_writes;
-  logic [2:0] session_match;
-  logic [2:0] account_match;
-  logic [SESSION_INDEX_WIDTH-1:0] session_w2;
-  logic [TOD_WIDTH-1:0] session_time;
-  logic [TOD_WIDTH-1:0] session_time_q;
-  logic [TOD_WIDTH-1:0] account_time;
-  logic [TOD_WIDTH-1:0] account_time_w3;
-  logic account_match_w3;
+  // SESSION BUCKETS
+  // Written at L4 of each round, so the round after takes its level from the bypass below.
+  logic [SESSIONS-1:0][TOD_WIDTH-1:0] session_time_q;
+  logic [SESSIONS-1:0][TOKEN_WIDTH-1:0] session_level_q;
+
+  // LAST SESSION TIME
+  // At phase 0 of W+2 the orders of the three rounds before are in w3, w4 and w5 and not yet in
+  // the bucket flops. The youngest of them on the same session gives the time, else the flops.
   lane_t [2:0] older_order;
+  logic [2:0] older_match;
+  logic [TOD_WIDTH-1:0] session_time;
+  logic [TOD_WIDTH-1:0] session_time_w2;
 
   assign older_order = {ingress_all_order_w5, ingress_all_order_w4, ingress_all_order_w3};
 
-  assign session_w2  = ingress_all_order_w2.session[SESSION_INDEX_WIDTH-1:0];
-
   for (genvar age = 0; age < 3; age++) begin : g_older
-    assign older_writes[age] = writes_bucket(older_order[age]);
-    assign session_match[age] = older_writes[age]
-        && older_order[age].session == ingress_all_order_w2.session;
-    assign account_match[age] = older_writes[age]
-        && older_order[age].account == ingress_all_order_w2.account;
+    assign older_match[age] = touches_session(
+        older_order[age]
+    ) && older_order[age].session == ingress_all_order_w2.session;
   end
 
   always_comb begin
-    session_time = session_bucket_q[session_w2].bucket_time;
-    account_time = '0;
+    session_time = session_time_q[ingress_all_order_w2.session[SESSION_INDEX_WIDTH-1:0]];
     for (int age = 2; age >= 0; age--) begin
-      if (session_match[age]) session_time = older_order[age].tod;
-      if (account_match[age]) account_time = older_order[age].tod;
+      if (older_match[age]) session_time = older_order[age].tod;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ingress_all_phase_q == PHASE_SAMPLE) session_time_q <= session_time;
-    if (window_end) account_time_w3 <= account_time;
+    if (phase_one_hot_q[PHASE_SESSION_TIME]) session_time_w2 <= session_time;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) account_match_w3 <= 1'b0;
-    else if (window_end) account_match_w3 <= account_match != '0;
-  end
+  // ACCOUNT TIME
+  // The round just before is not in the bucket time from the exposure tables, so its order is
+  // taken from the w4 lane when it is well formed and on the same account.
+  logic account_bypass;
+
+  assign account_bypass = writes_bucket(
+      ingress_all_order_w4
+  ) && ingress_all_order_w4.account == ingress_all_order_w3.account;
 
   // ELAPSED TIME
-  // The account time comes from the array only at W+3, so the account subtraction feeds the
-  // multiplier in the same cycle. That input stage is the longest path of this unit.
-  logic account_product;
+  // The subtractor serves the session at phase 1 and the account at phase 2. A step backwards
+  // refills nothing, and a long gap is clamped.
+  logic account_elapsed;
+  logic elapsed_load;
   logic [TOD_WIDTH-1:0] elapsed_minuend;
   logic [TOD_WIDTH-1:0] elapsed_subtrahend;
-  logic [TOD_WIDTH-1:0] elapsed;
+  logic [TOD_WIDTH-1:0] elapsed_full;
+  logic [ELAPSED_WIDTH-1:0] elapsed_clamped;
+  logic [ELAPSED_WIDTH-1:0] elapsed_q;
 
-  assign account_product = ingress_all_phase_q == PHASE_ACCOUNT_PRODUCT;
-  assign elapsed_minuend = account_product ? ingress_all_order_w3.tod : ingress_all_order_w2.tod;
+  assign account_elapsed = phase_one_hot_q[PHASE_SESSION_TREE];
+  assign elapsed_load = phase_one_hot_q[PHASE_SESSION_ELAPSED] || account_elapsed;
 
   always_comb begin
-    elapsed_subtrahend = session_time_q;
-    if (account_product) begin
-      elapsed_subtrahend = account_match_w3 ? account_time_w3 : expo_kill_bucket_time_w3;
+    elapsed_minuend = ingress_all_order_w2.tod;
+    elapsed_subtrahend = session_time_w2;
+    if (account_elapsed) begin
+      elapsed_minuend = ingress_all_order_w3.tod;
+      elapsed_subtrahend = account_bypass ? ingress_all_order_w4.tod : expo_kill_bucket_time_w3;
     end
   end
 
@@ -181,151 +189,153 @@ module erd_token_buckets
       .a        (elapsed_minuend),
       .b        (~elapsed_subtrahend),
       .carry_in (1'b1),
-      .sum      (elapsed),
+      .sum      (elapsed_full),
       // Modular difference, so the carry out means nothing.
       // verilator lint_off PINCONNECTEMPTY
       .carry_out()
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  always_comb begin
+    elapsed_clamped = elapsed_full[ELAPSED_WIDTH-1:0];
+    if (elapsed_full[TOD_WIDTH-1]) elapsed_clamped = '0;
+    else if (elapsed_full[TOD_WIDTH-2:REFILL_WIDTH] != '0) elapsed_clamped = ELAPSED_CLAMP;
+  end
+
+  always_ff @(posedge clk) begin
+    if (elapsed_load) elapsed_q <= elapsed_clamped;
+  end
+
   // REFILL PRODUCT
-  // One multiplier serves both buckets: the session product enters at phase 1 of W+2 and is taken
-  // at phase 0 of W+3, the account product enters at phase 0 of W+3 and is taken at phase 3.
-  logic product_in_valid;
+  logic tree_load;
   logic [RATE_WIDTH-1:0] product_rate;
-  logic product_out_valid;
-  logic [PRODUCT_WIDTH-1:0] product;
-  logic [PRODUCT_STAGES-1:0] backwards_q;  // elapsed time with its top bit set, per stage
   logic [REFILL_WIDTH-1:0] refill;
+
+  assign tree_load = phase_one_hot_q[PHASE_SESSION_TREE] || phase_one_hot_q[PHASE_ACCOUNT_TREE];
+  assign product_rate = phase_one_hot_q[PHASE_ACCOUNT_TREE] ? account_rate_w3 : session_rate_w2;
+
+  erd_refill_mul u_refill_mul (
+      .clk    (clk),
+      .load   (tree_load),
+      .elapsed(elapsed_q),
+      .rate   (product_rate),
+      .refill (refill)
+  );
+
+  // REFILL CAPTURE
+  // The account refill leaves at the end of L0 for the exposure loop. The session refill waits
+  // for its round.
   logic [REFILL_WIDTH-1:0] session_refill_w3;
   logic [REFILL_WIDTH-1:0] session_refill_w4;
 
-  always_comb begin
-    product_in_valid = 1'b0;
-    product_rate = session_rate_w2;
-    if (account_product) begin
-      product_in_valid = writes_bucket(ingress_all_order_w3);
-      product_rate = account_rate_w3;
-    end else if (ingress_all_phase_q == PHASE_SESSION_PRODUCT) begin
-      product_in_valid = writes_bucket(ingress_all_order_w2) &&
-          session_in_range(ingress_all_order_w2);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_expo_refill_l1 <= '0;
+    end else if (phase_one_hot_q[PHASE_ACCOUNT_REFILL]) begin
+      kill_expo_refill_l1 <= writes_bucket(ingress_all_order_w4) ? refill : '0;
     end
   end
-
-  erd_booth_mul #(
-      .A_WIDTH (TOD_WIDTH),
-      .B_WIDTH (RATE_WIDTH),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0),
-      .STAGES  (PRODUCT_STAGES)
-  ) u_refill_mul (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (product_in_valid),
-      .in_a       (elapsed),
-      .in_b       (product_rate),
-      .out_valid  (product_out_valid),
-      .out_product(product)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) backwards_q <= '0;
-    else backwards_q <= {backwards_q[PRODUCT_STAGES-2:0], elapsed[TOD_WIDTH-1]};
-  end
-
-  assign refill = saturate(product, backwards_q[PRODUCT_STAGES-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       session_refill_w3 <= '0;
-    end else if (ingress_all_phase_q == PHASE_SESSION_CAPTURE) begin
-      session_refill_w3 <= product_out_valid ? refill : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      session_refill_w4   <= '0;
-      kill_expo_refill_w4 <= '0;
-    end else if (window_end) begin
-      session_refill_w4   <= session_refill_w3;
-      kill_expo_refill_w4 <= product_out_valid ? refill : '0;
-    end
-  end
-
-  // APPLY A0
-  // The bucket flops are written at the end of a1, so the sub-slot just before is already in them.
-  logic apply_order_a0;
-  logic apply_bucket_a0;
-  logic apply_range_a0;
-  logic apply_touch_a0;
-  logic [SESSION_INDEX_WIDTH-1:0] apply_session_a0;
-  logic [TOKEN_WIDTH-1:0] level_a0;
-  logic [LEVEL_SUM_WIDTH-1:0] level_sum_a0;
-  logic [LEVEL_SUM_WIDTH-1:0] level_cap_a0;
-  logic [TOKEN_WIDTH-1:0] level_refilled_a0;
-  logic level_short_a0;
-  logic [TOKEN_WIDTH-1:0] level_refilled_a1;
-
-  assign apply_order_a0 = eval_all_apply_valid_a0 && !eval_all_apply_report_a0;
-  assign apply_bucket_a0 = writes_bucket(eval_all_apply_event_a0);
-  assign apply_range_a0 = session_in_range(eval_all_apply_event_a0);
-  assign apply_touch_a0 = apply_order_a0 && apply_bucket_a0 && apply_range_a0;
-  assign apply_session_a0 = eval_all_apply_event_a0.session[SESSION_INDEX_WIDTH-1:0];
-  assign level_a0 = session_bucket_q[apply_session_a0].bucket_level;
-
-  assign level_sum_a0 = LEVEL_SUM_WIDTH'(level_a0) + LEVEL_SUM_WIDTH'(session_refill_w4);
-  assign level_cap_a0 = LEVEL_SUM_WIDTH'({session_burst_w4, TOKEN_FRACTION_WIDTH'(0)});
-  assign level_refilled_a0 = level_sum_a0 > level_cap_a0 ? level_cap_a0[TOKEN_WIDTH-1:0]
-                                                         : level_sum_a0[TOKEN_WIDTH-1:0];
-  assign level_short_a0 = level_refilled_a0[TOKEN_WIDTH-1:TOKEN_FRACTION_WIDTH] == '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_eval_session_rate_a1 <= 1'b0;
+      session_refill_w4 <= '0;
     end else begin
-      kill_eval_session_rate_a1 <= apply_touch_a0 && takes_token(eval_all_apply_event_a0) &&
-          level_short_a0;
+      if (phase_one_hot_q[PHASE_ACCOUNT_TREE]) begin
+        session_refill_w3 <= touches_session(ingress_all_order_w2) ? refill : '0;
+      end
+      if (phase_one_hot_q[PHASES-1]) session_refill_w4 <= session_refill_w3;
     end
   end
+
+  // LEVEL BEFORE THE ROUND
+  // The flops hold every round up to W+2 at phase 3 of W+3. Round W+3 writes in L0 of this round
+  // and comes through the bypass with its own decision.
+  logic [TOKEN_WIDTH-1:0] level_flop_w3;
+  logic [TOKEN_WIDTH-1:0] level_kept_l3;  // refilled and clamped
+  logic [TOKEN_WIDTH-1:0] level_taken_l4;  // the same less one token
+  logic [TOKEN_WIDTH-1:0] level_written_l4;
+  logic round_take_l4;
+  logic bypass_l0;
+  logic [TOKEN_WIDTH-1:0] level_l1;
 
   always_ff @(posedge clk) begin
-    if (apply_touch_a0) level_refilled_a1 <= level_refilled_a0;
+    if (phase_one_hot_q[PHASES-1]) begin
+      level_flop_w3 <= session_level_q[ingress_all_order_w3.session[SESSION_INDEX_WIDTH-1:0]];
+    end
   end
 
-  // APPLY A1
-  // An accepted order passed the rate check, so the whole-token part is at least one here.
-  logic apply_order_a1;
-  logic apply_bucket_a1;
-  logic apply_range_a1;
-  logic apply_touch_a1;
-  logic apply_take_a1;
-  logic [SESSION_INDEX_WIDTH-1:0] apply_session_a1;
-  bucket_t bucket_written_a1;
+  assign round_take_l4 = eval_kill_accept_l4 && takes_token(ingress_all_order_w5);
+  assign level_written_l4 = round_take_l4 ? level_taken_l4 : level_kept_l3;
+  assign bypass_l0 = touches_session(
+      ingress_all_order_w5
+  ) && ingress_all_order_w5.session == ingress_all_order_w4.session;
 
-  assign apply_order_a1 = eval_all_apply_valid_a1 && !eval_all_apply_report_a1;
-  assign apply_bucket_a1 = writes_bucket(eval_all_apply_event_a1);
-  assign apply_range_a1 = session_in_range(eval_all_apply_event_a1);
-  assign apply_touch_a1 = apply_order_a1 && apply_bucket_a1 && apply_range_a1;
-  assign apply_take_a1 = eval_all_apply_accept_a1 && takes_token(eval_all_apply_event_a1);
-  assign apply_session_a1 = eval_all_apply_event_a1.session[SESSION_INDEX_WIDTH-1:0];
+  always_ff @(posedge clk) begin
+    if (phase_one_hot_q[PHASE_L0]) level_l1 <= bypass_l0 ? level_written_l4 : level_flop_w3;
+  end
 
-  always_comb begin
-    bucket_written_a1.bucket_time  = eval_all_apply_event_a1.tod;
-    bucket_written_a1.bucket_level = level_refilled_a1;
-    if (apply_take_a1) begin
-      bucket_written_a1.bucket_level[TOKEN_WIDTH-1:TOKEN_FRACTION_WIDTH] =
-          level_refilled_a1[TOKEN_WIDTH-1:TOKEN_FRACTION_WIDTH] - WHOLE_TOKEN_WIDTH'(1);
-    end
+  // REFILL AND CLAMP, L1 AND L2
+  // Refilling at every order is exact because min(min(x + a, B) + b, B) = min(x + a + b, B).
+  logic [LEVEL_SUM_WIDTH-1:0] level_sum;
+  logic [LEVEL_SUM_WIDTH-1:0] level_sum_l2;
+  logic [LEVEL_SUM_WIDTH-1:0] level_cap_l2;
+  logic [TOKEN_WIDTH-1:0] level_kept;
+  logic level_short;
+
+  assign level_sum = LEVEL_SUM_WIDTH'(level_l1) + LEVEL_SUM_WIDTH'(session_refill_w4);
+
+  always_ff @(posedge clk) begin
+    if (phase_one_hot_q[PHASE_L1]) level_sum_l2 <= level_sum;
+  end
+
+  assign level_cap_l2 = LEVEL_SUM_WIDTH'({session_burst_w4, TOKEN_FRACTION_WIDTH'(0)});
+  assign level_kept = level_sum_l2 > level_cap_l2 ? level_cap_l2[TOKEN_WIDTH-1:0]
+                                                  : level_sum_l2[TOKEN_WIDTH-1:0];
+  assign level_short = level_kept[TOKEN_WIDTH-1:TOKEN_FRACTION_WIDTH] == '0;
+
+  always_ff @(posedge clk) begin
+    if (phase_one_hot_q[PHASE_L2]) level_kept_l3 <= level_kept;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      session_bucket_q <= '0;
+      kill_eval_session_rate_l3 <= 1'b0;
+    end else if (phase_one_hot_q[PHASE_L2]) begin
+      kill_eval_session_rate_l3 <= touches_session(ingress_all_order_w4) &&
+          takes_token(ingress_all_order_w4) && level_short;
+    end
+  end
+
+  // TOKEN, L3
+  // An accepted order passed the rate check, so the whole-token part is at least one when it is
+  // taken.
+  always_ff @(posedge clk) begin
+    if (phase_one_hot_q[PHASE_L3]) begin
+      level_taken_l4 <= {
+        level_kept_l3[TOKEN_WIDTH-1:TOKEN_FRACTION_WIDTH] - WHOLE_TOKEN_WIDTH'(1),
+        level_kept_l3[TOKEN_FRACTION_WIDTH-1:0]
+      };
+    end
+  end
+
+  // WRITE BACK, L4
+  // Every well-formed order writes its time and level, and only an accepted one takes a token.
+  logic write_l4;
+  logic [SESSION_INDEX_WIDTH-1:0] write_session_l4;
+
+  assign write_l4 = phase_one_hot_q[PHASE_L0] && touches_session(ingress_all_order_w5);
+  assign write_session_l4 = ingress_all_order_w5.session[SESSION_INDEX_WIDTH-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_time_q  <= '0;
+      session_level_q <= '0;
     end else begin
       for (int session = 0; session < SESSIONS; session++) begin
-        if (apply_touch_a1 && apply_session_a1 == SESSION_INDEX_WIDTH'(session)) begin
-          session_bucket_q[session] <= bucket_written_a1;
+        if (write_l4 && write_session_l4 == SESSION_INDEX_WIDTH'(session)) begin
+          session_time_q[session]  <= ingress_all_order_w5.tod;
+          session_level_q[session] <= level_written_l4;
         end
       end
     end

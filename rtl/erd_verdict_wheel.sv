@@ -5,9 +5,9 @@ module erd_verdict_wheel
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic     [  CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q,
-    input  logic                               decide_wheel_valid_a1,
-    input  logic     [  CYCLE_STAMP_WIDTH-1:0] decide_wheel_arrival_a1,
-    input  verdict_t                           decide_wheel_verdict_a1,
+    input  logic                               decide_wheel_valid_l5,
+    input  logic     [  CYCLE_STAMP_WIDTH-1:0] decide_wheel_arrival_l5,
+    input  verdict_t                           decide_wheel_verdict_l5,
     output logic                               verdict_valid,
     output logic                               verdict_accept,
     output logic     [       REASON_WIDTH-1:0] verdict_reason,
@@ -40,7 +40,7 @@ module erd_verdict_wheel
 
   // WRITE AND RELEASE POINTERS
   // The output is registered, so the release looks for the order whose stamp is due next cycle.
-  assign write_slot = decide_wheel_arrival_a1[PHASE_WIDTH+:SLOT_WIDTH];
+  assign write_slot = decide_wheel_arrival_l5[PHASE_WIDTH+:SLOT_WIDTH];
   assign release_stamp = ingress_all_cycle_q + CYCLE_STAMP_WIDTH'(1)
                        - CYCLE_STAMP_WIDTH'(VERDICT_LATENCY);
   assign release_slot = release_stamp[PHASE_WIDTH+:SLOT_WIDTH];
@@ -51,7 +51,7 @@ module erd_verdict_wheel
     logic slot_write;
     logic slot_release;
 
-    assign slot_write   = decide_wheel_valid_a1 && write_slot == SLOT_WIDTH'(slot);
+    assign slot_write   = decide_wheel_valid_l5 && write_slot == SLOT_WIDTH'(slot);
     assign slot_release = release_due && release_slot == SLOT_WIDTH'(slot);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -61,8 +61,8 @@ module erd_verdict_wheel
     end
 
     always_ff @(posedge clk) begin
-      if (slot_write) slot_stamp_q[slot] <= decide_wheel_arrival_a1;
-      if (slot_write) slot_verdict_q[slot] <= decide_wheel_verdict_a1;
+      if (slot_write) slot_stamp_q[slot] <= decide_wheel_arrival_l5;
+      if (slot_write) slot_verdict_q[slot] <= decide_wheel_verdict_l5;
     end
   end
 

@@ -11,21 +11,28 @@ module erd_audit_chk
     input logic [BEAT_WIDTH-1:0] m_audit_tdata,
     input logic                  m_audit_tlast,
 
-    input logic    eval_all_apply_valid_a1,
-    input logic    eval_all_apply_report_a1,
-    input logic    eval_all_apply_accept_a1,
-    input reason_e eval_all_apply_reason_a1,
-    input logic    otable_kill_visit_mark_a1,
-    input logic    expo_audit_valid_a2,
+    // Only the kind of the order lane is checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input lane_t   ingress_all_order_w5,
+    // verilator lint_on UNUSEDSIGNAL
+    input reason_e eval_audit_reason_l5,
+    input logic    otable_audit_report_hit_l5,
+    input logic    otable_audit_overfill_l5,
+    input logic    otable_kill_visit_mark_l5,
 
     input logic [31:0] audit_regs_counter_value,
 
     // internal
-    input logic                        header_valid_a2,
-    input logic                        header_zero_a2,
+    input logic [          PHASES-1:0] phase_one_hot_q,
+    input logic                        order_record,
+    input logic                        report_record,
+    input logic                        cancel_record,
+    input logic                        visit_w5,
+    input logic                        head_cycle,
+    input logic                        head_valid,
     input logic                        record_push,
     input logic                        record_drop,
-    input logic                        second_valid_q,
+    input logic                        tail_due_q,
     input logic                        fifo_push_valid,
     input logic                        fifo_push_ready,
     input logic [FIFO_COUNT_WIDTH-1:0] fifo_free_count
@@ -35,12 +42,30 @@ module erd_audit_chk
 
   logic audit_fire;
   logic audit_mid_q;  // first beat of a record has left
+  logic round_l5;
+  logic [1:0] round_records;
+  logic [1:0] round_heads_q;  // records started since L5
+  logic [1:0] round_expect_q;
 
   assign audit_fire = m_audit_tvalid && m_audit_tready;
+  assign round_l5 = phase_one_hot_q[1];
+  assign round_records = 2'(order_record) + 2'(report_record || cancel_record);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) audit_mid_q <= 1'b0;
     else if (audit_fire) audit_mid_q <= !audit_mid_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_heads_q  <= '0;
+      round_expect_q <= '0;
+    end else if (round_l5) begin
+      round_heads_q  <= 2'(head_valid);
+      round_expect_q <= round_records;
+    end else if (head_cycle && head_valid) begin
+      round_heads_q <= round_heads_q + 1'b1;
+    end
   end
 
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
@@ -78,11 +103,18 @@ module erd_audit_chk
   second_beat_a :
   assert property (@(posedge clk) disable iff (!rst_n) audit_fire && audit_mid_q |-> m_audit_tlast);
   record_beats_a :
-  assert property (@(posedge clk) disable iff (!rst_n) record_push |=> second_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |=> tail_due_q);
   beats_apart_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(record_push && second_valid_q));
-  records_apart_a :
-  assert property (@(posedge clk) disable iff (!rst_n) header_valid_a2 |=> !header_valid_a2);
+  assert property (@(posedge clk) disable iff (!rst_n) !(record_push && tail_due_q));
+  head_phases_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_cycle == (phase_one_hot_q[1] || phase_one_hot_q[3]));
+
+  // RECORDS PER ROUND
+  // Every event of the round that makes a record gets exactly one head, written or dropped.
+  round_heads_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_one_hot_q[0] |-> round_heads_q == round_expect_q);
 
   // FIFO ROOM
   fifo_room_a :
@@ -92,16 +124,17 @@ module erd_audit_chk
       record_drop |-> fifo_free_count < RECORD_BEATS);
 
   // SOURCES
-  verdict_reason_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a1 && !eval_all_apply_report_a1
-      |-> eval_all_apply_accept_a1 == (eval_all_apply_reason_a1 == REASON_NONE));
+  // A gate cancel comes only from a visit, report results only with a report, and a reason only
+  // with an order.
   mark_in_visit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      otable_kill_visit_mark_a1 |-> eval_all_apply_valid_a1 && eval_all_apply_report_a1);
-  figures_follow_a :
+      round_l5 && otable_kill_visit_mark_l5 |-> visit_w5);
+  report_hit_source_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      header_valid_a2 && !header_zero_a2 |-> expo_audit_valid_a2);
+      round_l5 && (otable_audit_report_hit_l5 || otable_audit_overfill_l5) |-> report_record);
+  reason_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_l5 && eval_audit_reason_l5 != REASON_NONE |-> order_record);
 
   // verilator lint_on SYNCASYNCNET
 

@@ -3,44 +3,58 @@ module erd_check_eval_chk
 (
     input logic                              clk,
     input logic                              rst_n,
-    input logic    [        PHASE_WIDTH-1:0] ingress_all_phase_q,
     input logic    [  CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q,
+    // Only kinds, types, stamps and verdict fields of the lanes are checked.
+    // verilator lint_off UNUSEDSIGNAL
     input lane_t                             ingress_all_order_w4,
-    input lane_t                             ingress_all_report_w4,
-    input logic                              eval_all_apply_valid_a0,
-    input logic                              eval_all_apply_report_a0,
-    input lane_t                             eval_all_apply_event_a0,
-    input logic                              eval_all_apply_valid_a1,
-    input logic                              eval_all_apply_report_a1,
-    input lane_t                             eval_all_apply_event_a1,
-    input logic                              eval_all_apply_accept_a1,
-    input reason_e                           eval_all_apply_reason_a1,
+    input lane_t                             ingress_all_order_w5,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                              eval_otable_accept_l4,
+    input logic                              eval_expo_accept_l4,
+    input logic                              eval_kill_accept_l4,
+    input reason_e                           eval_audit_reason_l5,
     input logic                              verdict_valid,
     input logic                              verdict_accept,
     input logic    [       REASON_WIDTH-1:0] verdict_reason,
     input logic    [SESSION_FIELD_WIDTH-1:0] verdict_session,
     input logic    [         COID_WIDTH-1:0] verdict_client_order_id,
-    input logic    [     SEQUENCE_WIDTH-1:0] verdict_sequence
+    input logic    [     SEQUENCE_WIDTH-1:0] verdict_sequence,
+
+    // internal
+    input logic    [PHASES-1:0] phase_one_hot_q,
+    input logic                 static_decide_reject_w4,
+    input reason_e              static_decide_reason_w4
 );
 
   // The w4 lanes are loaded four windows after the arrival window.
   localparam int unsigned W4_OFFSET = 4 * PHASES;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_A_FIRST = 2'd0;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_A_SECOND = 2'd1;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_B_FIRST = 2'd2;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_B_SECOND = 2'd3;
 
-  logic order_present;
-  logic report_present;
   logic window_start;
+  logic order_w4;
+  logic order_w5;
+  logic decision_l5;
+  logic static_reject_l4;
+  reason_e static_reason_l4;
 
-  assign order_present  = ingress_all_order_w4.kind != EVENT_NONE;
-  assign report_present = ingress_all_report_w4.kind != EVENT_NONE;
-  assign window_start   = ingress_all_phase_q == PHASE_A_FIRST;
+  assign window_start = phase_one_hot_q[0];
+  assign order_w4 = ingress_all_order_w4.kind == EVENT_ORDER;
+  assign order_w5 = ingress_all_order_w5.kind == EVENT_ORDER;
+  assign decision_l5 = phase_one_hot_q[1] && order_w5;
+
+  // Static result of the round's order, taken at L3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      static_reject_l4 <= 1'b0;
+      static_reason_l4 <= REASON_NONE;
+    end else if (phase_one_hot_q[3]) begin
+      static_reject_l4 <= static_decide_reject_w4;
+      static_reason_l4 <= static_decide_reason_w4;
+    end
+  end
 
   // PENDING VERDICTS
-  // The due cycle of every order-lane event is queued at the start of its W+4 round and its
-  // decision in its a1 cycle. Decisions come in order, so both queues pop together at the verdict.
+  // The due cycle of every order is queued at the start of its W+4 round and its decision at L5.
+  // Decisions come in order, so both queues pop together at the verdict.
   longint unsigned cycle_count;
   longint unsigned due_queue[$];
   verdict_t decision_queue[$];
@@ -61,15 +75,12 @@ module erd_check_eval_chk
       cycle_count <= cycle_count + 1;
       if (verdict_valid && due_queue.size() != 0) void'(due_queue.pop_front());
       if (verdict_valid && decision_queue.size() != 0) void'(decision_queue.pop_front());
-      if (window_start && order_present) begin
-        due_queue.push_back(order_due_cycle);
-      end
-      if (eval_all_apply_valid_a1 && !eval_all_apply_report_a1) begin
-        decision_queue.push_back('{sequence_number: ingress_all_order_w4.sequence_number,
-                                 client_order_id: ingress_all_order_w4.client_order_id,
-                                 session: ingress_all_order_w4.session,
-                                 reason: eval_all_apply_reason_a1,
-                                 accept: eval_all_apply_accept_a1});
+      if (window_start && order_w4) due_queue.push_back(order_due_cycle);
+      if (decision_l5) begin
+        decision_queue.push_back('{sequence_number: ingress_all_order_w5.sequence_number,
+                                 client_order_id: ingress_all_order_w5.client_order_id,
+                                 session: ingress_all_order_w5.session,
+                                 reason: eval_audit_reason_l5, accept: eval_kill_accept_l4});
       end
     end
   end
@@ -89,18 +100,41 @@ module erd_check_eval_chk
       == ingress_all_cycle_q - CYCLE_STAMP_WIDTH'(W4_OFFSET)
       + CYCLE_STAMP_WIDTH'(ingress_all_order_w4.arrival_phase);
 
+  // REASON BY ORDER TYPE
+  function automatic logic loop_reason_allowed(reason_e reason, logic [7:0] order_type);
+    logic order_reason;
+    logic exposure_reason;
+    order_reason = reason == REASON_DUPLICATE || reason == REASON_ORDER_SET_FULL
+        || reason == REASON_POSITION_SET_FULL;
+    exposure_reason = reason >= REASON_SHORT_SELL_RESTRICTED && reason <= REASON_ACCOUNT_RATE;
+    unique case (order_type)
+      ORDER_NEW: return order_reason || exposure_reason;
+      ORDER_CANCEL: return reason == REASON_UNKNOWN_ORDER || reason == REASON_CANCEL_PENDING;
+      ORDER_REPLACE:
+      return exposure_reason || reason == REASON_UNKNOWN_ORDER || reason == REASON_CANCEL_PENDING
+          || reason == REASON_REPLACE_PENDING;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
 
   // KNOWN VALUES
-  apply_known_a :
+  outputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {eval_all_apply_valid_a0, eval_all_apply_valid_a1, verdict_valid}
+      {
+        eval_otable_accept_l4,
+        eval_expo_accept_l4,
+        eval_kill_accept_l4,
+        eval_audit_reason_l5,
+        verdict_valid
+      }
   ));
 
   // VERDICT PER ORDER
   arrival_stamp_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_start && order_present |-> arrival_stamp_consistent);
+      window_start && order_w4 |-> arrival_stamp_consistent);
   verdict_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid |-> head_due_present && head_decision_present);
@@ -125,69 +159,38 @@ module erd_check_eval_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_valid |-> verdict_accept == (verdict_reason == REASON_NONE));
 
-  // SUB-SLOTS
-  first_cycle_phase_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a0 |->
-      ingress_all_phase_q == PHASE_A_FIRST || ingress_all_phase_q == PHASE_B_FIRST);
-  second_cycle_phase_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a1 |->
-      ingress_all_phase_q == PHASE_A_SECOND || ingress_all_phase_q == PHASE_B_SECOND);
-  no_overlap_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(eval_all_apply_valid_a0 && eval_all_apply_valid_a1));
-  second_follows_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a0 |=> eval_all_apply_valid_a1
-      && eval_all_apply_report_a1 == $past(
-      eval_all_apply_report_a0
-  ) && eval_all_apply_event_a1 == $past(
-      eval_all_apply_event_a0
-  ));
-  second_has_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 eval_all_apply_valid_a1 |-> $past(
-      eval_all_apply_valid_a0
-  ));
-
-  // EVERY EVENT ONCE, IN ARRIVAL ORDER
-  slot_a_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_start |-> eval_all_apply_valid_a0 == (order_present || report_present));
-  slot_b_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_all_phase_q == PHASE_B_FIRST |->
-      eval_all_apply_valid_a0 == (order_present && report_present));
-  slot_event_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a0 |->
-      eval_all_apply_event_a0 == (eval_all_apply_report_a0 ? ingress_all_report_w4
-                                                           : ingress_all_order_w4));
-  lone_event_lane_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_start && order_present != report_present |->
-      eval_all_apply_report_a0 == report_present);
-  arrival_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      window_start && order_present && report_present |->
-      eval_all_apply_report_a0
-      == (ingress_all_report_w4.arrival_phase <= ingress_all_order_w4.arrival_phase));
-  other_lane_second_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_all_phase_q == PHASE_B_FIRST && eval_all_apply_valid_a0 |->
-      eval_all_apply_report_a0 != $past(
-      eval_all_apply_report_a0, 2
-  ));
-
   // DECISION
-  report_accepted_a :
+  // Each consumer copy changes only at the end of L3 and equals the others, and a round without
+  // an order accepts nothing.
+  copies_equal_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a1 && eval_all_apply_report_a1 |->
-      eval_all_apply_accept_a1 && eval_all_apply_reason_a1 == REASON_NONE);
-  order_decision_consistent_a :
+      eval_otable_accept_l4 == eval_kill_accept_l4 && eval_expo_accept_l4 == eval_kill_accept_l4);
+  decision_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !phase_one_hot_q[3] |=> $stable(
+      eval_kill_accept_l4
+  ));
+  no_order_no_accept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eval_all_apply_valid_a1 && !eval_all_apply_report_a1 |->
-      eval_all_apply_accept_a1 == (eval_all_apply_reason_a1 == REASON_NONE));
+      phase_one_hot_q[0] && !order_w5 |-> !eval_kill_accept_l4);
+  accept_reason_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_l5 |-> eval_kill_accept_l4 == (eval_audit_reason_l5 == REASON_NONE));
+  reason_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !phase_one_hot_q[0] |=> $stable(
+      eval_audit_reason_l5
+  ));
+
+  // REASON PRIORITY
+  static_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_l5 && static_reject_l4 |-> eval_audit_reason_l5 == static_reason_l4);
+  loop_reason_type_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_l5 && !static_reject_l4 && eval_audit_reason_l5 != REASON_NONE
+      |-> loop_reason_allowed(
+      eval_audit_reason_l5, ingress_all_order_w5.event_type
+  ));
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -53,16 +53,12 @@ module erd_cover
     input lane_t                   ingress_all_report_w3,
     input lane_t                   ingress_all_report_w4,
 
-    // APPLY SUB-SLOT
-    input logic  eval_all_apply_valid_a1,
-    input logic  eval_all_apply_report_a1,
-    input lane_t eval_all_apply_event_a0,
-    input lane_t eval_all_apply_event_a1,
-    input logic  eval_all_apply_accept_a1,
-    input logic  otable_audit_report_hit_a1,
-    input logic  otable_audit_overfill_a1,
-    input logic  otable_kill_visit_mark_a1,
-    input logic  otable_kill_rewalk_a1,
+    // LOOP RESULTS
+    input logic eval_kill_accept_l4,
+    input logic otable_audit_report_hit_l5,
+    input logic otable_audit_overfill_l5,
+    input logic otable_kill_visit_mark_l5,
+    input logic otable_kill_rewalk_l5,
 
     // CONTROL
     input logic                              regs_ingress_open_q,
@@ -86,11 +82,9 @@ module erd_cover
     // UNIT INTERNALS
     input logic [SKID_COUNT_WIDTH-1:0] skid_free_count,
     input logic                        audit_record_drop,
-    input logic                        session_bucket_touch_a0,
-    input logic [     TOKEN_WIDTH-1:0] session_level_refilled_a0,
-    input logic [ LEVEL_SUM_WIDTH-1:0] session_level_sum_a0,
-    input logic [ LEVEL_SUM_WIDTH-1:0] session_level_cap_a0,
-    input logic                        refill_product_valid,
+    input logic [     TOKEN_WIDTH-1:0] session_level_kept,
+    input logic [ LEVEL_SUM_WIDTH-1:0] session_level_sum_l2,
+    input logic [ LEVEL_SUM_WIDTH-1:0] session_level_cap_l2,
     input logic [       TOD_WIDTH-1:0] refill_minuend,
     input logic [       TOD_WIDTH-1:0] refill_subtrahend,
     input logic [       TOD_WIDTH-1:0] refill_elapsed,
@@ -187,23 +181,29 @@ module erd_cover
       || ingress_all_report_w3.kind != EVENT_NONE || ingress_all_report_w4.kind != EVENT_NONE;
 
   // APPLIED REPORTS
-  logic report_a1;
-  logic report_hit_a1;
-  logic order_decide_a1;
+  // Loop results of round W+4 come at L5, phase 1 of W+5, when the report lane has moved on.
+  lane_t report_w5_lane;
+  logic  result_l5;
+  logic  report_l5;
+  logic  report_hit_l5;
+  logic  order_decide_l5;
 
-  assign report_a1 = eval_all_apply_valid_a1 && eval_all_apply_report_a1 && well_formed(
-      eval_all_apply_event_a1, EVENT_REPORT
-  );
-  assign report_hit_a1 = report_a1 && otable_audit_report_hit_a1;
-  assign order_decide_a1 = eval_all_apply_valid_a1 && !eval_all_apply_report_a1;
+  always_ff @(posedge clk) begin
+    if (window_end) report_w5_lane <= ingress_all_report_w4;
+  end
+
+  assign result_l5 = ingress_all_phase_q == PHASE_REPORT_READ;
+  assign report_l5 = result_l5 && well_formed(report_w5_lane, EVENT_REPORT);
+  assign report_hit_l5 = report_l5 && otable_audit_report_hit_l5;
+  assign order_decide_l5 = result_l5 && ingress_all_order_w5.kind == EVENT_ORDER;
 
   function automatic logic answered(report_type_e report_type, order_type_e request);
-    return report_hit_a1 && eval_all_apply_event_a1.event_type == report_type
-        && eval_all_apply_event_a1.request == request;
+    return report_hit_l5 && report_w5_lane.event_type == report_type
+        && report_w5_lane.request == request;
   endfunction
 
   function automatic logic applied(report_type_e report_type);
-    return report_hit_a1 && eval_all_apply_event_a1.event_type == report_type;
+    return report_hit_l5 && report_w5_lane.event_type == report_type;
   endfunction
 
   // FULL-RATE RUN
@@ -234,7 +234,7 @@ module erd_cover
   end
 
   // DECIDED ORDERS OF THE LAST THREE WINDOWS
-  // An order decides at a1 of sub-slot A (phase 1) or B (phase 3), at most once per window.
+  // An order's decision is seen at L5, at most once per window.
   typedef struct packed {
     logic [INSTRUMENT_FIELD_WIDTH-1:0] instrument;
     logic [ACCOUNT_FIELD_WIDTH-1:0] account;
@@ -248,10 +248,10 @@ module erd_cover
   decided_t [2:0] decided_history_q;
 
   always_comb begin
-    decided_now.instrument = eval_all_apply_event_a1.instrument;
-    decided_now.account = eval_all_apply_event_a1.account;
-    decided_now.accept = eval_all_apply_accept_a1;
-    decided_now.valid = order_decide_a1 && well_formed(eval_all_apply_event_a1, EVENT_ORDER);
+    decided_now.instrument = ingress_all_order_w5.instrument;
+    decided_now.account = ingress_all_order_w5.account;
+    decided_now.accept = eval_kill_accept_l4;
+    decided_now.valid = order_decide_l5 && well_formed(ingress_all_order_w5, EVENT_ORDER);
   end
 
   assign decided_window = decided_now.valid ? decided_now : decided_window_q;
@@ -495,9 +495,9 @@ module erd_cover
   cover_reject_cancel :
   cover property (answered(REPORT_REJECT, ORDER_CANCEL));
   cover_report_unknown :
-  cover property (report_a1 && !otable_audit_report_hit_a1);
+  cover property (report_l5 && !otable_audit_report_hit_l5);
   cover_report_overfill :
-  cover property (otable_audit_overfill_a1);
+  cover property (report_l5 && otable_audit_overfill_l5);
 
   // KILL AND WALKER
   cover_kill_pin :
@@ -520,22 +520,34 @@ module erd_cover
   cover_kill_cleared_during_walk :
   cover property (kill_regs_walking_q && kill_cleared);
   cover_walker_mark :
-  cover property (otable_kill_visit_mark_a1);
+  cover property (result_l5 && otable_kill_visit_mark_l5);
   cover_walker_rewalk :
-  cover property (otable_kill_rewalk_a1);
+  cover property (result_l5 && otable_kill_rewalk_l5);
   cover_walker_visit_with_order :
   cover property (window_start && ingress_all_report_w4.kind == EVENT_VISIT
       && ingress_all_order_w4.kind == EVENT_ORDER);
 
   // TOKEN BUCKETS
+  // The session level is refilled and clamped at L2 of the order's round.
+  logic session_bucket_l2;
+  logic refill_product_valid;
+
+  assign session_bucket_l2 = ingress_all_phase_q == PHASE_ORDER_WRITE && order_w4
+      && ingress_all_order_w4.session < SESSION_FIELD_WIDTH'(SESSIONS);
+  assign refill_product_valid = (ingress_all_phase_q == PHASE_REPORT_READ && well_formed(
+      ingress_all_order_w2, EVENT_ORDER
+  )) || (ingress_all_phase_q == PHASE_ORDER_WRITE && well_formed(
+      ingress_all_order_w3, EVENT_ORDER
+  ));
+
   cover_session_bucket_one_token :
-  cover property (session_bucket_touch_a0 && eval_all_apply_event_a0.event_type != ORDER_CANCEL
-      && session_level_refilled_a0 == ONE_TOKEN);
+  cover property (session_bucket_l2 && ingress_all_order_w4.event_type != ORDER_CANCEL
+      && session_level_kept == ONE_TOKEN);
   cover_session_bucket_one_short :
-  cover property (session_bucket_touch_a0 && eval_all_apply_event_a0.event_type != ORDER_CANCEL
-      && session_level_refilled_a0 == ONE_TOKEN - 1'b1);
+  cover property (session_bucket_l2 && ingress_all_order_w4.event_type != ORDER_CANCEL
+      && session_level_kept == ONE_TOKEN - 1'b1);
   cover_session_bucket_at_burst :
-  cover property (session_bucket_touch_a0 && session_level_sum_a0 == session_level_cap_a0);
+  cover property (session_bucket_l2 && session_level_sum_l2 == session_level_cap_l2);
   cover_account_bucket_one_token :
   cover property (account_bucket_checked_a0 && account_bucket_writes_a0
       && account_level_kept_a0 == ONE_TOKEN);

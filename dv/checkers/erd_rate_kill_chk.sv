@@ -5,12 +5,12 @@ module erd_rate_kill_chk
     localparam int CREDIT_WIDTH  = $clog2(CANCEL_QUEUE_DEPTH) + 1,
     localparam int REFILL_WIDTH  = TOKEN_WIDTH + 1
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic  [PHASE_WIDTH-1:0] ingress_all_phase_q,
-    // Only kinds, sessions and visited sets of the lane records are checked.
+    input logic  clk,
+    input logic  rst_n,
+    // Only kinds, types, sessions and error flags of the lane records are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input lane_t                   ingress_all_order_w2,
+    input lane_t ingress_all_order_w2,
+    input lane_t ingress_all_order_w4,
 
     input logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
     input logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
@@ -25,22 +25,19 @@ module erd_rate_kill_chk
     input logic  [           SESSIONS-1:0] kill_all_session_q,
     input logic  [           ACCOUNTS-1:0] kill_all_account_q,
     input logic                            kill_regs_walking_q,
-
-    input logic                     eval_all_apply_valid_a1,
-    input logic                     eval_all_apply_report_a1,
-    input lane_t                    eval_all_apply_event_a1,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                     kill_eval_session_rate_a1,
-    input logic  [REFILL_WIDTH-1:0] kill_expo_refill_w4,
+
+    input logic                    kill_eval_session_rate_l3,
+    input logic [REFILL_WIDTH-1:0] kill_expo_refill_l1,
 
     input logic                              kill_ingress_visit_valid,
     input logic         [OPEN_SET_WIDTH-1:0] kill_ingress_visit_set,
     input logic                              ingress_kill_visit_taken,
-    input logic                              otable_kill_visit_done_a1,
-    input logic                              otable_kill_visit_mark_a1,
+    input logic                              otable_kill_visit_valid_l5,
+    input logic                              otable_kill_visit_mark_l5,
     // Only the keys of the marked entry are checked.
     // verilator lint_off UNUSEDSIGNAL
-    input order_entry_t                      otable_kill_visit_entry_a1,
+    input order_entry_t                      otable_kill_visit_entry_l5,
     // verilator lint_on UNUSEDSIGNAL
 
     input logic         kill_ingress_cancel_valid,
@@ -48,42 +45,44 @@ module erd_rate_kill_chk
     input logic         ingress_kill_cancel_ready,
 
     // internal
-    input logic                     kill_pin_sync,
-    input logic                     kill_walker_rise,
+    input logic [PHASES-1:0] phase_one_hot_q,
+    input logic kill_pin_sync,
+    input logic kill_walker_rise,
     input logic [POINTER_WIDTH-1:0] walker_current_q,
-    input logic                     walker_active_q,
-    input logic                     walker_start,
-    input logic [ CREDIT_WIDTH-1:0] walker_credit_q,
-    input logic [ CREDIT_WIDTH-1:0] walker_flight_q,
-    input logic [ CREDIT_WIDTH-1:0] walker_stale_q,
-    input logic                     cancel_push_ready,
-    input logic [ CREDIT_WIDTH-1:0] cancel_fill_count
+    input logic walker_active_q,
+    input logic walker_start,
+    input logic [CREDIT_WIDTH-1:0] walker_credit_q,
+    input logic [CREDIT_WIDTH-1:0] walker_flight_q,
+    input logic [CREDIT_WIDTH-1:0] walker_stale_q,
+    input logic cancel_push_ready,
+    input logic [CREDIT_WIDTH-1:0] cancel_fill_count
 );
 
-  localparam logic [PHASE_WIDTH-1:0] LAST_PHASE = PHASE_WIDTH'(PHASES - 1);
   localparam logic [CREDIT_WIDTH-1:0] CREDITS = CREDIT_WIDTH'(CANCEL_QUEUE_DEPTH);
+
+  // A visit taken at the end of window V applies in round V+4 and returns at L5, phase 1 of V+5.
+  localparam int VISIT_LATENCY = 4 * PHASES + 2;
 
   logic window_end;
   logic visit_result;
-  logic result_in_window_q;
+  logic visit_mark;
   logic [SESSION_FIELD_WIDTH-1:0] sampled_session_w1;
   logic [SESSION_FIELD_WIDTH-1:0] sampled_session_w2;
+  logic [CREDIT_WIDTH+1:0] credit_sum;
+  logic write_session_set;
+  logic write_session_rise;
+  logic write_account_set;
+  logic write_global_clear;
   logic [OPEN_SET_WIDTH-1:0] result_set;
   logic [OPEN_SET_WIDTH-1:0] result_step;
   logic [OPEN_SET_WIDTH-1:0] last_result_set_q;
   logic result_seen_q;
   logic fresh_result_q;
   logic fresh_launch_q;
-  logic [CREDIT_WIDTH+1:0] credit_sum;
-  logic write_session_set;
-  logic write_session_rise;
-  logic write_account_set;
-  logic write_global_clear;
 
-  assign window_end = ingress_all_phase_q == LAST_PHASE;
-  assign visit_result = otable_kill_visit_mark_a1 || otable_kill_visit_done_a1;
-  assign result_set = eval_all_apply_event_a1.access.row[OPEN_SET_WIDTH-1:0];
-  assign result_step = result_set - last_result_set_q;
+  assign window_end = phase_one_hot_q[PHASES-1];
+  assign visit_result = phase_one_hot_q[1] && otable_kill_visit_valid_l5;
+  assign visit_mark = visit_result && otable_kill_visit_mark_l5;
   assign credit_sum = (CREDIT_WIDTH + 2)'(walker_credit_q) + (CREDIT_WIDTH + 2)'(walker_flight_q)
       + (CREDIT_WIDTH + 2)'(cancel_fill_count);
   assign write_session_set = regs_kill_write_valid && regs_kill_write_level == KILL_SESSION;
@@ -93,11 +92,29 @@ module erd_rate_kill_chk
       && regs_kill_write_index < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
   assign write_global_clear = regs_kill_write_valid && regs_kill_write_level == KILL_GLOBAL
       && !regs_kill_write_value;
+  assign result_step = result_set - last_result_set_q;
+
+  // VISITED SETS
+  // Results come back in launch order, so the set of a result is the one taken VISIT_LATENCY
+  // cycles before.
+  logic [VISIT_LATENCY-1:0][OPEN_SET_WIDTH-1:0] taken_set_q;
+  logic [VISIT_LATENCY-1:0] taken_q;
+
+  assign result_set = taken_set_q[VISIT_LATENCY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q     <= '0;
+      taken_set_q <= '0;
+    end else begin
+      taken_q     <= {taken_q[VISIT_LATENCY-2:0], ingress_kill_visit_taken};
+      taken_set_q <= {taken_set_q[VISIT_LATENCY-2:0], kill_ingress_visit_set};
+    end
+  end
 
   // WINDOW MODEL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_in_window_q <= 1'b0;
       sampled_session_w1 <= '0;
       sampled_session_w2 <= '0;
       last_result_set_q  <= '0;
@@ -105,8 +122,7 @@ module erd_rate_kill_chk
       fresh_result_q     <= 1'b0;
       fresh_launch_q     <= 1'b0;
     end else begin
-      result_in_window_q <= !window_end && (result_in_window_q || visit_result);
-      if (ingress_all_phase_q == '0) sampled_session_w1 <= ingress_kill_session_q;
+      if (phase_one_hot_q[0]) sampled_session_w1 <= ingress_kill_session_q;
       if (window_end) sampled_session_w2 <= sampled_session_w1;
       if (visit_result) last_result_set_q <= result_set;
       result_seen_q <= result_seen_q || visit_result;
@@ -126,8 +142,8 @@ module erd_rate_kill_chk
         kill_all_session_q,
         kill_all_account_q,
         kill_regs_walking_q,
-        kill_eval_session_rate_a1,
-        kill_expo_refill_w4,
+        kill_eval_session_rate_l3,
+        kill_expo_refill_l1,
         kill_ingress_visit_valid,
         kill_ingress_cancel_valid
       }
@@ -211,14 +227,11 @@ module erd_rate_kill_chk
   visit_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_kill_visit_taken |-> kill_ingress_visit_valid && window_end);
-  visit_result_event_a :
+  visit_returns_a :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_result == taken_q[VISIT_LATENCY-1]);
+  visit_result_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      visit_result |-> eval_all_apply_valid_a1 && eval_all_apply_report_a1
-      && eval_all_apply_event_a1.kind == EVENT_VISIT);
-  visit_result_single_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      visit_result |-> !(otable_kill_visit_mark_a1 && otable_kill_visit_done_a1)
-      && !result_in_window_q);
+      otable_kill_visit_mark_l5 && phase_one_hot_q[1] |-> otable_kill_visit_valid_l5);
   visit_result_flight_a :
   assert property (@(posedge clk) disable iff (!rst_n) visit_result |-> walker_flight_q != '0);
   visit_result_set_a :
@@ -249,8 +262,8 @@ module erd_rate_kill_chk
       visit_result && walker_stale_q == '0 && !fresh_result_q && result_seen_q
       |-> result_step == '0 || result_step == OPEN_SET_WIDTH'(1));
   mark_in_set_a :
-  assert property (@(posedge clk) disable iff (!rst_n) otable_kill_visit_mark_a1 |-> open_set_hash(
-      otable_kill_visit_entry_a1.session, otable_kill_visit_entry_a1.client_order_id
+  assert property (@(posedge clk) disable iff (!rst_n) visit_mark |-> open_set_hash(
+      otable_kill_visit_entry_l5.session, otable_kill_visit_entry_l5.client_order_id
   ) == result_set);
 
   // WALKING STATUS
@@ -270,8 +283,7 @@ module erd_rate_kill_chk
 
   // CANCEL QUEUE
   cancel_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      otable_kill_visit_mark_a1 |-> cancel_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) visit_mark |-> cancel_push_ready);
   cancel_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_ingress_cancel_valid && !ingress_kill_cancel_ready
@@ -280,17 +292,31 @@ module erd_rate_kill_chk
   ));
 
   // BUCKETS
+  // The session rate flag is set at the end of L2 and the account refill at the end of L0, and each
+  // holds for a whole window.
   session_sample_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_all_order_w2.kind == EVENT_ORDER
       |-> sampled_session_w2 == ingress_all_order_w2.session);
   session_flag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kill_eval_session_rate_a1 |-> eval_all_apply_valid_a1 && !eval_all_apply_report_a1);
-  refill_window_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !window_end |=> $stable(
-      kill_expo_refill_w4
+      kill_eval_session_rate_l3 && phase_one_hot_q[3] |-> ingress_all_order_w4.kind == EVENT_ORDER
+      && (ingress_all_order_w4.event_type == ORDER_NEW
+      || ingress_all_order_w4.event_type == ORDER_REPLACE)
+      && !ingress_all_order_w4.framing_error && !ingress_all_order_w4.bad_field);
+  session_flag_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !phase_one_hot_q[2] |=> $stable(
+      kill_eval_session_rate_l3
   ));
+  refill_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !phase_one_hot_q[0] |=> $stable(
+      kill_expo_refill_l1
+  ));
+  refill_malformed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_one_hot_q[1] && (ingress_all_order_w4.kind != EVENT_ORDER
+      || ingress_all_order_w4.framing_error || ingress_all_order_w4.bad_field)
+      |-> kill_expo_refill_l1 == '0);
 
   // verilator lint_on SYNCASYNCNET
 

@@ -4,9 +4,9 @@ module erd_verdict_wheel_formal_chk
     input logic                               clk,
     input logic                               rst_n,
     input logic     [  CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q,
-    input logic                               decide_wheel_valid_a1,
-    input logic     [  CYCLE_STAMP_WIDTH-1:0] decide_wheel_arrival_a1,
-    input verdict_t                           decide_wheel_verdict_a1,
+    input logic                               decide_wheel_valid_l5,
+    input logic     [  CYCLE_STAMP_WIDTH-1:0] decide_wheel_arrival_l5,
+    input verdict_t                           decide_wheel_verdict_l5,
     input logic                               verdict_valid,
     input logic                               verdict_accept,
     input logic     [       REASON_WIDTH-1:0] verdict_reason,
@@ -30,11 +30,11 @@ module erd_verdict_wheel_formal_chk
   logic [VERDICT_LATENCY:1] pending_d;
   logic window_taken;
 
-  assign decide_age = ingress_all_cycle_q - decide_wheel_arrival_a1;
+  assign decide_age = ingress_all_cycle_q - decide_wheel_arrival_l5;
 
   always_comb begin
     pending_d = {pending_q[VERDICT_LATENCY-1:1], 1'b0};
-    if (decide_wheel_valid_a1 && int'(decide_age) < VERDICT_LATENCY) begin
+    if (decide_wheel_valid_l5 && int'(decide_age) < VERDICT_LATENCY) begin
       pending_d[int'(decide_age)+1] = 1'b1;
     end
   end
@@ -48,7 +48,7 @@ module erd_verdict_wheel_formal_chk
     window_taken = 1'b0;
     for (int age = 1; age <= VERDICT_LATENCY; age++) begin
       if (pending_q[age] && (ingress_all_cycle_q - STAMP_WIDTH'(age)) >> WINDOW_LSB
-          == decide_wheel_arrival_a1 >> WINDOW_LSB) begin
+          == decide_wheel_arrival_l5 >> WINDOW_LSB) begin
         window_taken = 1'b1;
       end
     end
@@ -59,7 +59,7 @@ module erd_verdict_wheel_formal_chk
   verdict_t expect_verdict;
 
   always_ff @(posedge clk) begin
-    if (decide_wheel_valid_a1) decided_q[decide_wheel_arrival_a1] <= decide_wheel_verdict_a1;
+    if (decide_wheel_valid_l5) decided_q[decide_wheel_arrival_l5] <= decide_wheel_verdict_l5;
   end
 
   assign expect_verdict = decided_q[ingress_all_cycle_q-LATENCY_AGE];
@@ -72,10 +72,10 @@ module erd_verdict_wheel_formal_chk
       ingress_all_cycle_q
   ) + 1'b1);
   decide_age_a :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_wheel_valid_a1 |->
+  assert property (@(posedge clk) disable iff (!rst_n) decide_wheel_valid_l5 |->
       int'(decide_age) >= DECIDE_MIN_AGE && int'(decide_age) <= DECIDE_MAX_AGE);
   one_per_window_a :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_wheel_valid_a1 |-> !window_taken);
+  assert property (@(posedge clk) disable iff (!rst_n) decide_wheel_valid_l5 |-> !window_taken);
 
   // RELEASE TIME, once and only once
   release_exact_a :
