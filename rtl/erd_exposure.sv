@@ -1,156 +1,165 @@
-// Position and credit exposure loop with the account token bucket.
+// Position and credit exposure of the round loop, with the account token bucket.
 module erd_exposure
   import erd_pkg::*;
-(
+#(
+    localparam int LANES = 2,
+    localparam int OUTCOMES = 2,
+    localparam int KEY_WIDTH = ACCOUNT_FIELD_WIDTH + INSTRUMENT_FIELD_WIDTH
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic  [PHASE_WIDTH-1:0] ingress_all_phase_q,
-    input lane_t                   ingress_all_order_w1,
-    input lane_t                   ingress_all_report_w1,
+    // LANES
+    // Lane records are read only for keys, types, terms and access fields.
+    // verilator lint_off UNUSEDSIGNAL
+    input lane_t ingress_all_order_w2,
+    input lane_t ingress_all_order_w3,
+    input lane_t ingress_all_order_w4,
+    input lane_t ingress_all_report_w2,
+    input lane_t ingress_all_report_w3,
+    input lane_t ingress_all_report_w4,
 
     input logic                      regs_all_init_active_q,
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
 
-    // Only limits, the account class and its short-sell bit, the order notional and the executed
-    // notional are read from these rows.
-    // verilator lint_off UNUSEDSIGNAL
-    input instrument_row_t                  tables_all_order_instrument_w2,
-    input account_row_t                     tables_all_order_account_w2,
-    input order_products_t                  mul_all_order_products_w4,
-    input report_products_t                 mul_all_report_products_w4,
+    // Only limits, the account class and the short-sell bits are read from these rows.
+    input instrument_row_t  tables_all_order_instrument_w2,
+    input account_row_t     tables_all_order_account_w2,
+    input report_products_t mul_all_report_products_w4,
+
+    // ORDER TABLE
+    input reservation_t otable_expo_order_reservation_l2,
+    input reservation_t otable_expo_report_reject_l2,
+    input reservation_t otable_expo_report_accept_l2,
     // verilator lint_on UNUSEDSIGNAL
-    input logic             [TOKEN_WIDTH:0] kill_expo_refill_w4,
+    input logic         otable_expo_same_entry_l2,
+    input release_t     otable_expo_release_l2,
 
-    input logic  eval_all_apply_valid_a0,
-    input logic  eval_all_apply_report_a0,
-    input lane_t eval_all_apply_event_a0,
-    input logic  eval_all_apply_valid_a1,
-    input logic  eval_all_apply_report_a1,
+    // BUCKET
+    input  logic [TOKEN_WIDTH:0] kill_expo_refill_l1,
+    output logic [TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
+
+    // DECISION
+    input logic eval_expo_accept_l4,
+
+    // Rows are narrower than the table data window.
     // verilator lint_off UNUSEDSIGNAL
-    input lane_t eval_all_apply_event_a1,   // keys, kind and time of day only
-    // verilator lint_on UNUSEDSIGNAL
-    input logic  eval_all_apply_accept_a1,
-
-    input logic         otable_expo_hit_a0,
-    input order_entry_t otable_expo_old_entry_a0,
-    input order_entry_t otable_expo_new_entry_a0,
-
-    // verilator lint_off UNUSEDSIGNAL
-    input logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,  // rows are narrower than the window
+    input logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,
     // verilator lint_on UNUSEDSIGNAL
 
-    output exposure_flags_t                           expo_eval_flags_a1,
-    output logic            [          TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
-    output logic                                      expo_audit_valid_a2,
-    output audit_figures_t                            expo_audit_figures_a2,
-    output logic                                      expo_regs_read_valid_a1,
-    output logic            [ACCOUNT_STATE_WIDTH-1:0] expo_regs_read_row_a1
+    output exposure_flags_t                           expo_eval_flags_l3,
+    output audit_figures_t                            expo_audit_order_figures_l5,
+    output audit_figures_t                            expo_audit_report_figures_l5,
+    output logic                                      expo_regs_read_valid_l5,
+    output logic            [ACCOUNT_STATE_WIDTH-1:0] expo_regs_read_row_l5
 );
 
-  localparam int LANES = 2;
   localparam int LANE_ORDER = 0;
   localparam int LANE_REPORT = 1;
-
+  localparam int REJECT = 0;
+  localparam int ACCEPT = 1;
   localparam logic [NOTIONAL_WIDTH-1:0] NOTIONAL_MAX = '1;
 
-  logic window_end;
+  // PHASE
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PHASE_WIDTH-1:0] phase_count;  // the one-hot copy is used
+  // verilator lint_on UNUSEDSIGNAL
+  logic [     PHASES-1:0] phase;
 
-  assign window_end = ingress_all_phase_q == PHASE_REPORT_WRITE;
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase_q        (phase_count),
+      .phase_one_hot_q(phase)
+  );
 
-  // LANE STAGES
-  // Lane records are only seen in W+1, so keys and indices for the W+2 read are kept here.
-  lane_t [LANES-1:0] lane_w1;
-  event_kind_e [LANES-1:0] lane_kind_w2;
-  event_kind_e [LANES-1:0] lane_kind_w3;
-  logic [LANES-1:0][PHASE_WIDTH-1:0] lane_phase_w2;
-  logic [LANES-1:0][PHASE_WIDTH-1:0] lane_phase_w3;
+  // LANE HELPERS
+  // Each helper reads only the fields it names.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic account_access(lane_t lane);
+    return lane.kind == EVENT_ACCESS && lane.access.table_id == TABLE_ACCOUNT_STATE;
+  endfunction
 
-  logic [LANES-1:0] position_read_w1;
-  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] position_set_w1;
-  logic [LANES-1:0] position_forced_w1;
-  logic [LANES-1:0] account_read_w1;
-  logic [LANES-1:0][ACCOUNT_INDEX_WIDTH-1:0] account_index_w1;
+  function automatic logic position_access(lane_t lane);
+    return lane.kind == EVENT_ACCESS && lane.access.table_id == TABLE_POSITION;
+  endfunction
 
+  function automatic logic keyed_event(lane_t lane);
+    return lane.kind == EVENT_ORDER || (lane.kind == EVENT_REPORT && !lane.framing_error
+        && !lane.bad_field);
+  endfunction
+
+  function automatic logic reads_account(lane_t lane);
+    return (keyed_event(lane) && lane.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)) ||
+        account_access(lane);
+  endfunction
+
+  function automatic logic [ACCOUNT_INDEX_WIDTH-1:0] account_index(lane_t lane);
+    if (lane.kind == EVENT_ACCESS) return lane.access.row[ACCOUNT_INDEX_WIDTH-1:0];
+    return lane.account[ACCOUNT_INDEX_WIDTH-1:0];
+  endfunction
+
+  function automatic logic reads_position(lane_t lane);
+    return keyed_event(lane) || position_access(lane);
+  endfunction
+
+  function automatic logic [POSITION_SET_WIDTH-1:0] position_set(lane_t lane);
+    if (lane.kind == EVENT_ACCESS) return lane.access.row[POSITION_SET_WIDTH-1:0];
+    return position_set_hash(lane.account, lane.instrument);
+  endfunction
+
+  function automatic logic [KEY_WIDTH-1:0] position_key(lane_t lane);
+    return {lane.account, lane.instrument};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  lane_t [LANES-1:0] lane_w2;
+  lane_t [LANES-1:0] lane_w3;
+  lane_t [LANES-1:0] lane_w4;
   logic [LANES-1:0] position_read_w2;
   logic [LANES-1:0][POSITION_SET_WIDTH-1:0] position_set_w2;
-  logic [LANES-1:0][ACCOUNT_FIELD_WIDTH-1:0] position_account_w2;
-  logic [LANES-1:0][INSTRUMENT_FIELD_WIDTH-1:0] position_instrument_w2;
-  logic [LANES-1:0] position_forced_w2;
-  logic [LANES-1:0][WAY_WIDTH-1:0] position_way_w2;
+  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] position_set_w3;
+  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] position_set_w4;
+  logic [LANES-1:0][KEY_WIDTH-1:0] position_key_w2;
+  logic [LANES-1:0][KEY_WIDTH-1:0] position_key_w3;
+  logic [LANES-1:0] position_named_w2;
+  logic [LANES-1:0] position_named_w3;
+  logic [LANES-1:0] position_named_w4;
+  logic [LANES-1:0][WAY_WIDTH-1:0] access_way_w2;
+  logic [LANES-1:0][WAY_WIDTH-1:0] access_way_w3;
+  logic [LANES-1:0][WAY_WIDTH-1:0] access_way_w4;
   logic [LANES-1:0] account_read_w2;
   logic [LANES-1:0][ACCOUNT_INDEX_WIDTH-1:0] account_index_w2;
+  logic [LANES-1:0][ACCOUNT_INDEX_WIDTH-1:0] account_index_w3;
+  logic [LANES-1:0][ACCOUNT_INDEX_WIDTH-1:0] account_index_w4;
 
-  assign lane_w1[LANE_ORDER]  = ingress_all_order_w1;
-  assign lane_w1[LANE_REPORT] = ingress_all_report_w1;
+  assign lane_w2 = {ingress_all_report_w2, ingress_all_order_w2};
+  assign lane_w3 = {ingress_all_report_w3, ingress_all_order_w3};
+  assign lane_w4 = {ingress_all_report_w4, ingress_all_order_w4};
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic access;
-      access = lane_w1[lane].kind == EVENT_ACCESS;
-      position_forced_w1[lane] = access && lane_w1[lane].access.table_id == TABLE_POSITION;
-      position_read_w1[lane] = lane_w1[lane].kind == EVENT_ORDER
-          || lane_w1[lane].kind == EVENT_REPORT || position_forced_w1[lane];
-      position_set_w1[lane] = access ? lane_w1[lane].access.row[POSITION_SET_WIDTH-1:0]
-          : position_set_hash(lane_w1[lane].account, lane_w1[lane].instrument);
-      account_read_w1[lane] = lane_w1[lane].kind == EVENT_ORDER
-          || lane_w1[lane].kind == EVENT_REPORT
-          || access && lane_w1[lane].access.table_id == TABLE_ACCOUNT_STATE;
-      account_index_w1[lane] = access ? lane_w1[lane].access.row[ACCOUNT_INDEX_WIDTH-1:0]
-          : lane_w1[lane].account[ACCOUNT_INDEX_WIDTH-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_kind_w2     <= {LANES{EVENT_NONE}};
-      lane_kind_w3     <= {LANES{EVENT_NONE}};
-      position_read_w2 <= '0;
-      account_read_w2  <= '0;
-    end else if (window_end) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_kind_w2[lane] <= lane_w1[lane].kind;
-      end
-      lane_kind_w3     <= lane_kind_w2;
-      position_read_w2 <= position_read_w1;
-      account_read_w2  <= account_read_w1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (window_end) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_phase_w2[lane]          <= lane_w1[lane].arrival_phase;
-        position_account_w2[lane]    <= lane_w1[lane].account;
-        position_instrument_w2[lane] <= lane_w1[lane].instrument;
-        position_way_w2[lane]        <= lane_w1[lane].access.way;
-      end
-      lane_phase_w3      <= lane_phase_w2;
-      position_set_w2    <= position_set_w1;
-      position_forced_w2 <= position_forced_w1;
-      account_index_w2   <= account_index_w1;
-    end
-  end
-
-  // SUB-SLOT ORDER
-  // The earlier arrival takes sub-slot A, a report-lane event on a tie, a lone event always.
-  logic first_report_w3;
-  logic first_report_w4;
-
-  assign first_report_w3 = lane_kind_w3[LANE_REPORT] != EVENT_NONE
-      && (lane_kind_w3[LANE_ORDER] == EVENT_NONE
-          || lane_phase_w3[LANE_REPORT] <= lane_phase_w3[LANE_ORDER]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_report_w4 <= 1'b0;
-    end else if (window_end) begin
-      first_report_w4 <= first_report_w3;
+      position_read_w2[lane]  = reads_position(lane_w2[lane]);
+      position_set_w2[lane]   = position_set(lane_w2[lane]);
+      position_set_w3[lane]   = position_set(lane_w3[lane]);
+      position_set_w4[lane]   = position_set(lane_w4[lane]);
+      position_key_w2[lane]   = position_key(lane_w2[lane]);
+      position_key_w3[lane]   = position_key(lane_w3[lane]);
+      position_named_w2[lane] = position_access(lane_w2[lane]);
+      position_named_w3[lane] = position_access(lane_w3[lane]);
+      position_named_w4[lane] = position_access(lane_w4[lane]);
+      access_way_w2[lane]     = lane_w2[lane].access.way;
+      access_way_w3[lane]     = lane_w3[lane].access.way;
+      access_way_w4[lane]     = lane_w4[lane].access.way;
+      account_read_w2[lane]   = reads_account(lane_w2[lane]);
+      account_index_w2[lane]  = account_index(lane_w2[lane]);
+      account_index_w3[lane]  = account_index(lane_w3[lane]);
+      account_index_w4[lane]  = account_index(lane_w4[lane]);
     end
   end
 
   // ACCOUNT LIMITS
-  // The config rows hold only through W+2, so the loop keeps its own copy.
+  // The configuration rows hold only through round W+2, so the loop keeps its own copy.
   logic [NOTIONAL_WIDTH-1:0] credit_limit_w3;
   logic [NOTIONAL_WIDTH-1:0] credit_limit_w4;
   logic [POSITION_WIDTH-1:0] long_limit_w3;
@@ -163,14 +172,9 @@ module erd_exposure
   logic burst_zero_w4;
   logic short_sell_restricted_w3;
   logic short_sell_restricted_w4;
-  logic limits_load_w2;
-  logic limits_load_w3;
-
-  assign limits_load_w2 = window_end && lane_kind_w2[LANE_ORDER] == EVENT_ORDER;
-  assign limits_load_w3 = window_end && lane_kind_w3[LANE_ORDER] == EVENT_ORDER;
 
   always_ff @(posedge clk) begin
-    if (limits_load_w2) begin
+    if (phase[3] && ingress_all_order_w2.kind == EVENT_ORDER) begin
       credit_limit_w3 <= tables_all_order_account_w2.credit_limit;
       long_limit_w3 <= tables_all_order_account_w2.long_limit;
       short_limit_w3 <= tables_all_order_account_w2.short_limit;
@@ -178,7 +182,7 @@ module erd_exposure
       short_sell_restricted_w3 <= tables_all_order_instrument_w2.short_sell_restricted[
           tables_all_order_account_w2.account_class];
     end
-    if (limits_load_w3) begin
+    if (phase[3] && ingress_all_order_w3.kind == EVENT_ORDER) begin
       credit_limit_w4          <= credit_limit_w3;
       long_limit_w4            <= long_limit_w3;
       short_limit_w4           <= short_limit_w3;
@@ -189,489 +193,520 @@ module erd_exposure
     end
   end
 
-  // STATE TABLES
-  // verilator lint_off UNUSEDSIGNAL
-  lane_t event_a0;  // keys, type, quantity and access fields only
-  // verilator lint_on UNUSEDSIGNAL
-  logic access_a0;
-  logic access_position_a0;
-  logic access_account_a0;
-  logic position_found_a0;
-  logic position_free_a0;
-  position_entry_t position_row_a0;
-  account_state_t account_row_a0;
+  // ROUND OF THE LOOP, L1 to L3
+  logic report_first;
+  logic order_present;
+  logic order_new;
+  logic order_replace;
+  logic order_moves;
+  logic writes_bucket;
+  logic report_event;
+  logic fill;
+  logic report_account_write;
+  logic report_position_write;
+  logic same_account;
+  logic same_position;
+  logic same_position_set;
 
-  logic push_position_a1;
-  logic push_account_a1;
-  position_entry_t post_position_a1;
-  account_state_t post_account_a1;
-  // verilator lint_off UNUSEDSIGNAL
-  position_entry_t position_image_q;  // position fields only, for the audit figures
-  account_state_t account_image_q;  // notionals only, for the audit figures
-  // verilator lint_on UNUSEDSIGNAL
+  assign report_first = report_goes_first(
+      ingress_all_order_w4.kind,
+      ingress_all_order_w4.arrival_phase,
+      ingress_all_report_w4.kind,
+      ingress_all_report_w4.arrival_phase
+  );
+  assign order_present = ingress_all_order_w4.kind == EVENT_ORDER;
+  assign order_new = order_present && ingress_all_order_w4.event_type == ORDER_NEW;
+  assign order_replace = order_present && ingress_all_order_w4.event_type == ORDER_REPLACE;
+  assign order_moves = order_new || order_replace;
+  // Every well-formed order of an account in range refills and stamps its bucket.
+  assign writes_bucket = order_present && !ingress_all_order_w4.framing_error
+      && !ingress_all_order_w4.bad_field
+      && ingress_all_order_w4.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
+  assign report_event = keyed_event(
+      ingress_all_report_w4
+  ) && ingress_all_report_w4.kind == EVENT_REPORT;
+  assign fill = report_event && (ingress_all_report_w4.event_type == REPORT_PARTIAL_FILL
+      || ingress_all_report_w4.event_type == REPORT_FULL_FILL);
+  assign report_account_write = account_access(
+      ingress_all_report_w4
+  ) && ingress_all_report_w4.access.write;
+  assign report_position_write = position_access(
+      ingress_all_report_w4
+  ) && ingress_all_report_w4.access.write;
+  assign same_account = reads_account(
+      ingress_all_order_w4
+  ) && reads_account(
+      ingress_all_report_w4
+  ) && account_index_w4[LANE_ORDER] == account_index_w4[LANE_REPORT];
+  assign same_position = order_present && report_event
+      && ingress_all_order_w4.account == ingress_all_report_w4.account
+      && ingress_all_order_w4.instrument == ingress_all_report_w4.instrument;
+  assign same_position_set = position_set_w4[LANE_ORDER] == position_set_w4[LANE_REPORT];
 
-  assign event_a0 = eval_all_apply_event_a0;
-  assign access_a0 = eval_all_apply_valid_a0 && eval_all_apply_report_a0
-      && event_a0.kind == EVENT_ACCESS;
-  assign access_position_a0 = access_a0 && event_a0.access.table_id == TABLE_POSITION;
-  assign access_account_a0 = access_a0 && event_a0.access.table_id == TABLE_ACCOUNT_STATE;
+  // TABLES
+  position_entry_t [LANES-1:0] position_l1;
+  logic [LANES-1:0] position_found_l1;
+  logic [LANES-1:0][WAY_WIDTH-1:0] position_way_l1;
+  logic [LANES-1:0][WAYS-1:0] position_valid_l1;
+  account_state_t [LANES-1:0] account_l1;
+
+  position_entry_t position_order_image;
+  logic position_order_writes;
+  logic [WAY_WIDTH-1:0] position_order_way;
+  position_entry_t [OUTCOMES-1:0] position_report_image;
+  logic [OUTCOMES-1:0] position_report_writes;
+  logic [OUTCOMES-1:0][WAY_WIDTH-1:0] position_report_way;
+  account_state_t [LANES-1:0][OUTCOMES-1:0] account_image;
+  logic [LANES-1:0][OUTCOMES-1:0] account_image_writes;
+
+  position_entry_t position_order_image_q;
+  position_entry_t [OUTCOMES-1:0] position_report_image_q;
+  account_state_t [LANES-1:0][OUTCOMES-1:0] account_image_q;
 
   erd_position_table u_position_table (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .phase              (ingress_all_phase_q),
-      .init_active        (regs_all_init_active_q),
-      .init_row           (regs_all_init_row_q),
-      .read_valid_w2      (position_read_w2),
-      .read_set_w2        (position_set_w2),
-      .read_account_w2    (position_account_w2),
-      .read_instrument_w2 (position_instrument_w2),
-      .read_forced_w2     (position_forced_w2),
-      .read_way_w2        (position_way_w2),
-      .first_report_w3    (first_report_w3),
-      .first_report_w4    (first_report_w4),
-      .apply_valid_a0     (eval_all_apply_valid_a0),
-      .apply_report_a0    (eval_all_apply_report_a0),
-      .apply_account_a0   (event_a0.account),
-      .apply_instrument_a0(event_a0.instrument),
-      .apply_forced_a0    (access_position_a0),
-      .apply_way_a0       (event_a0.access.way),
-      .entry_found_a0     (position_found_a0),
-      .entry_free_a0      (position_free_a0),
-      .entry_row_a0       (position_row_a0),
-      .apply_valid_a1     (eval_all_apply_valid_a1),
-      .apply_report_a1    (eval_all_apply_report_a1),
-      .push_valid_a1      (push_position_a1),
-      .post_row_a1        (post_position_a1),
-      .image_q            (position_image_q)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase          (phase),
+      .init_active    (regs_all_init_active_q),
+      .init_row       (regs_all_init_row_q),
+      .read_valid_w2  (position_read_w2),
+      .read_set_w2    (position_set_w2),
+      .read_key_w2    (position_key_w2),
+      .read_named_w2  (position_named_w2),
+      .read_way_w2    (access_way_w2),
+      .lookup_set_w3  (position_set_w3),
+      .lookup_key_w3  (position_key_w3),
+      .lookup_named_w3(position_named_w3),
+      .lookup_way_w3  (access_way_w3),
+      .round_named_l0 (position_named_w4),
+      .round_way_l0   (access_way_w4),
+      .round_set      (position_set_w4),
+      .report_first   (report_first),
+      .entry_l1       (position_l1),
+      .found_l1       (position_found_l1),
+      .way_l1         (position_way_l1),
+      .valid_l1       (position_valid_l1),
+      .order_image    (position_order_image),
+      .order_writes   (position_order_writes),
+      .order_way      (position_order_way),
+      .report_image   (position_report_image),
+      .report_writes  (position_report_writes),
+      .report_way     (position_report_way),
+      .next_key_w3    (position_key_w3),
+      .next_set_w3    (position_set_w3),
+      .decision_l4    (eval_expo_accept_l4),
+      .order_image_l4 (position_order_image_q),
+      .report_image_l4(position_report_image_q)
   );
 
   erd_account_state u_account_state (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .phase               (ingress_all_phase_q),
+      .phase               (phase),
       .init_active         (regs_all_init_active_q),
       .init_row            (regs_all_init_row_q),
       .read_valid_w2       (account_read_w2),
       .read_index_w2       (account_index_w2),
+      .lookup_index_w3     (account_index_w3),
       .order_bucket_time_w3(expo_kill_bucket_time_w3),
-      .first_report_w3     (first_report_w3),
-      .first_report_w4     (first_report_w4),
-      .apply_valid_a0      (eval_all_apply_valid_a0),
-      .apply_report_a0     (eval_all_apply_report_a0),
-      .row_a0              (account_row_a0),
-      .apply_valid_a1      (eval_all_apply_valid_a1),
-      .apply_report_a1     (eval_all_apply_report_a1),
-      .push_valid_a1       (push_account_a1),
-      .post_row_a1         (post_account_a1),
-      .image_q             (account_image_q)
+      .round_index         (account_index_w4),
+      .report_first        (report_first),
+      .row_l1              (account_l1),
+      .image               (account_image),
+      .image_writes        (account_image_writes),
+      .next_index_w3       (account_index_w3),
+      .decision_l4         (eval_expo_accept_l4),
+      .image_l4            (account_image_q)
   );
 
-  // A0 EVENT DECODE
-  // verilator lint_off UNUSEDSIGNAL
-  order_entry_t old_entry_a0;  // valid, side and reservation terms only
-  order_entry_t new_entry_a0;  // valid, side and reservation terms only
-  // verilator lint_on UNUSEDSIGNAL
-  logic order_a0;
-  logic checked_a0;
-  logic new_a0;
-  logic replace_a0;
-  logic report_a0;
-  logic fill_a0;
-  logic writes_bucket_a0;
-  logic sell_a0;
-  logic order_sell_a0;
+  // WRITTEN ROWS OF A REGISTER ACCESS
+  position_entry_t write_position;
+  account_state_t  write_account;
 
-  assign old_entry_a0 = otable_expo_old_entry_a0;
-  assign new_entry_a0 = otable_expo_new_entry_a0;
-  assign order_a0 = eval_all_apply_valid_a0 && !eval_all_apply_report_a0
-      && event_a0.kind == EVENT_ORDER;
-  assign new_a0 = order_a0 && event_a0.event_type == ORDER_NEW;
-  assign replace_a0 = order_a0 && event_a0.event_type == ORDER_REPLACE;
-  assign checked_a0 = new_a0 || replace_a0;
-  assign report_a0 = eval_all_apply_valid_a0 && eval_all_apply_report_a0
-      && event_a0.kind == EVENT_REPORT && otable_expo_hit_a0;
-  assign fill_a0 = report_a0 && (event_a0.event_type == REPORT_PARTIAL_FILL
-      || event_a0.event_type == REPORT_FULL_FILL);
-  // Only well-formed orders of an account in range refill and stamp its bucket.
-  assign writes_bucket_a0 = event_a0.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
-      && !event_a0.framing_error && !event_a0.bad_field;
+  assign write_position = regs_state_write_row_q[POSITION_ENTRY_WIDTH-1:0];
+  assign write_account  = regs_state_write_row_q[ACCOUNT_STATE_WIDTH-1:0];
 
-  // The matched entry gives the side, else the order's own. The checks take a replace's side from
-  // its entry and a new order's from its lane record, so they need nothing from the new entry image.
-  assign sell_a0 = old_entry_a0.valid ? old_entry_a0.side : event_a0.side == SIDE_SELL;
-  assign order_sell_a0 = replace_a0 ? old_entry_a0.side : event_a0.side == SIDE_SELL;
-
-  // RESERVATIONS
-  // Exact reservations of both images feed the post-image. A replace pending entry reserves the
-  // larger of its live and requested terms. Cancels and unmatched reports move nothing.
-  logic moves_a0;
-  logic [QUANTITY_WIDTH-1:0] new_live_quantity;
-  logic [QUANTITY_WIDTH-1:0] new_requested_quantity;
-  logic [QUANTITY_WIDTH-1:0] old_live_quantity;
-  logic [QUANTITY_WIDTH-1:0] old_requested_quantity;
-  logic [NOTIONAL_WIDTH-1:0] new_live_notional;
-  logic [NOTIONAL_WIDTH-1:0] new_requested_notional;
-  logic [NOTIONAL_WIDTH-1:0] old_live_notional;
-  logic [NOTIONAL_WIDTH-1:0] old_requested_notional;
-  logic new_requested_above;
-  logic old_requested_above;
-  logic new_requested_notional_above;
-  logic old_requested_notional_above;
-  logic [QUANTITY_WIDTH-1:0] new_quantity_a0;
-  logic [QUANTITY_WIDTH-1:0] old_quantity_a0;
-  logic [NOTIONAL_WIDTH-1:0] new_notional_a0;
-  logic [NOTIONAL_WIDTH-1:0] old_notional_a0;
-
-  assign moves_a0 = checked_a0 || report_a0;
-
-  always_comb begin
-    logic new_counts;
-    logic old_counts;
-    logic new_pending;
-    logic old_pending;
-    new_counts = moves_a0 && new_entry_a0.valid;
-    old_counts = moves_a0 && old_entry_a0.valid;
-    new_pending = new_counts && new_entry_a0.replace_pending;
-    old_pending = old_counts && old_entry_a0.replace_pending;
-    new_live_quantity = new_counts ? new_entry_a0.live.leaves : '0;
-    new_requested_quantity = new_pending ? new_entry_a0.requested.leaves : '0;
-    old_live_quantity = old_counts ? old_entry_a0.live.leaves : '0;
-    old_requested_quantity = old_pending ? old_entry_a0.requested.leaves : '0;
-    new_live_notional = new_counts ? new_entry_a0.live.open_notional : '0;
-    new_requested_notional = new_pending ? new_entry_a0.requested.open_notional : '0;
-    old_live_notional = old_counts ? old_entry_a0.live.open_notional : '0;
-    old_requested_notional = old_pending ? old_entry_a0.requested.open_notional : '0;
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic [QUANTITY_WIDTH-1:0] new_quantity_difference;  // only the carry out is used
-  logic [QUANTITY_WIDTH-1:0] old_quantity_difference;  // only the carry out is used
-  logic [NOTIONAL_WIDTH-1:0] new_notional_difference;  // only the carry out is used
-  logic [NOTIONAL_WIDTH-1:0] old_notional_difference;  // only the carry out is used
-  // verilator lint_on UNUSEDSIGNAL
-
-  // requested + ~live carries out exactly when requested > live
-  erd_prefix_add #(
-      .WIDTH(QUANTITY_WIDTH)
-  ) u_new_quantity_max (
-      .a        (new_requested_quantity),
-      .b        (~new_live_quantity),
-      .carry_in (1'b0),
-      .sum      (new_quantity_difference),
-      .carry_out(new_requested_above)
-  );
-
-  erd_prefix_add #(
-      .WIDTH(QUANTITY_WIDTH)
-  ) u_old_quantity_max (
-      .a        (old_requested_quantity),
-      .b        (~old_live_quantity),
-      .carry_in (1'b0),
-      .sum      (old_quantity_difference),
-      .carry_out(old_requested_above)
-  );
-
-  erd_prefix_add #(
-      .WIDTH(NOTIONAL_WIDTH)
-  ) u_new_notional_max (
-      .a        (new_requested_notional),
-      .b        (~new_live_notional),
-      .carry_in (1'b0),
-      .sum      (new_notional_difference),
-      .carry_out(new_requested_notional_above)
-  );
-
-  erd_prefix_add #(
-      .WIDTH(NOTIONAL_WIDTH)
-  ) u_old_notional_max (
-      .a        (old_requested_notional),
-      .b        (~old_live_notional),
-      .carry_in (1'b0),
-      .sum      (old_notional_difference),
-      .carry_out(old_requested_notional_above)
-  );
-
-  assign new_quantity_a0 = new_requested_above ? new_requested_quantity : new_live_quantity;
-  assign old_quantity_a0 = old_requested_above ? old_requested_quantity : old_live_quantity;
-  assign new_notional_a0 = new_requested_notional_above ? new_requested_notional
-                                                        : new_live_notional;
-  assign old_notional_a0 = old_requested_notional_above ? old_requested_notional
-                                                        : old_live_notional;
-
-  // CHECK OPERANDS
-  // The checks see this order's quantity and notional against the live terms it replaces. That is
-  // the exact reservation delta because an accepted replace keeps the live terms and an entry with a
-  // replace pending rejects a second one before these flags count.
-  logic [QUANTITY_WIDTH-1:0] check_new_quantity;
-  logic [QUANTITY_WIDTH-1:0] check_old_quantity;
-  logic [NOTIONAL_WIDTH-1:0] check_new_notional;
-  logic [NOTIONAL_WIDTH-1:0] check_old_notional;
-  logic replaced_live;
-
-  assign replaced_live = replace_a0 && old_entry_a0.valid;
-  assign check_new_quantity = event_a0.quantity;
-  assign check_old_quantity = replaced_live ? old_entry_a0.live.leaves : '0;
-  assign check_new_notional = mul_all_order_products_w4.notional;
-  assign check_old_notional = replaced_live ? old_entry_a0.live.open_notional : '0;
-
-  // POSITION CHECKS
-  logic position_increase;
-  logic long_over;
-  logic short_over;
-  logic short_positive;
-
-  erd_position_check u_position_check (
-      .net            (position_row_a0.net),
-      .open_buy       (position_row_a0.open_buy),
-      .open_sell      (position_row_a0.open_sell),
-      .new_reservation(check_new_quantity),
-      .old_reservation(check_old_quantity),
-      .long_limit     (long_limit_w4),
-      .short_limit    (short_limit_w4),
-      .increase       (position_increase),
-      .long_over      (long_over),
-      .short_over     (short_over),
-      .short_positive (short_positive)
-  );
-
-  // CREDIT CHECKS
-  logic credit_increase;
-  logic credit_over_limit;
-  logic credit_overflow;
-
-  erd_credit_check u_credit_check (
-      .open_notional    (account_row_a0.open_notional),
-      .executed_notional(account_row_a0.executed_notional),
-      .new_reservation  (check_new_notional),
-      .old_reservation  (check_old_notional),
-      .credit_limit     (credit_limit_w4),
-      .increase         (credit_increase),
-      .over_limit       (credit_over_limit),
-      .overflow         (credit_overflow)
-  );
-
-  // ACCOUNT BUCKET
-  logic [TOKEN_WIDTH-1:0] level_kept_a0;
-  logic [TOKEN_WIDTH-1:0] level_taken_a0;
-  logic rate_low_a0;
-
-  erd_bucket_update u_bucket_update (
-      .level         (account_row_a0.bucket_level),
-      .refill        (kill_expo_refill_w4),
-      .burst         (burst_w4),
-      .burst_less_one(burst_less_one_w4),
-      .burst_zero    (burst_zero_w4),
-      .level_kept    (level_kept_a0),
-      .level_taken   (level_taken_a0),
-      .rate_low      (rate_low_a0)
-  );
-
-  // EXECUTED NOTIONAL
+  // L1: EXECUTED NOTIONAL AND BUCKET
+  // A fill adds its executed notional, saturating at 2^96 - 1. The order's bucket starts from a
+  // register write made first on its row, else from its own row.
   logic [NOTIONAL_WIDTH-1:0] executed_sum;
   logic executed_carry;
-  logic [NOTIONAL_WIDTH-1:0] executed_a0;
+  logic [NOTIONAL_WIDTH-1:0] executed_fill_q;
+  logic [TOKEN_WIDTH-1:0] level_before;
+  logic [TOKEN_WIDTH-1:0] level_kept;
+  logic [TOKEN_WIDTH-1:0] level_taken;
+  logic rate_low;
+  logic [TOKEN_WIDTH-1:0] level_kept_q;
+  logic [TOKEN_WIDTH-1:0] level_taken_q;
+  logic rate_low_q;
 
   erd_prefix_add #(
       .WIDTH(NOTIONAL_WIDTH)
   ) u_executed_sum (
-      .a        (account_row_a0.executed_notional),
+      .a        (account_l1[LANE_REPORT].executed_notional),
       .b        (mul_all_report_products_w4.executed_notional),
       .carry_in (1'b0),
       .sum      (executed_sum),
       .carry_out(executed_carry)
   );
 
-  assign executed_a0 = !fill_a0 ? account_row_a0.executed_notional
-                     : executed_carry ? NOTIONAL_MAX : executed_sum;
+  assign level_before = report_first && same_account && report_account_write
+      ? write_account.bucket_level : account_l1[LANE_ORDER].bucket_level;
 
-  // FLAGS
-  exposure_flags_t flags_a0;
-  logic [QUANTITY_WIDTH-1:0] fill_quantity_a0;
-  logic position_change_a0;
-
-  // A replace is checked only on a positive delta, so one that lowers exposure always passes.
-  logic position_checked;
-  logic credit_checked;
-
-  assign position_checked = new_a0 || replace_a0 && position_increase;
-  assign credit_checked   = new_a0 || replace_a0 && credit_increase;
-
-  always_comb begin
-    flags_a0 = '0;
-    flags_a0.set_full = new_a0 && !position_found_a0 && !position_free_a0;
-    flags_a0.short_sell_restricted = position_checked && order_sell_a0 && short_sell_restricted_w4
-        && short_positive;
-    flags_a0.long_limit = position_checked && !order_sell_a0 && long_over;
-    flags_a0.short_limit = position_checked && order_sell_a0 && short_over;
-    flags_a0.credit_overflow = credit_checked && credit_overflow;
-    flags_a0.credit_limit = credit_checked && credit_over_limit;
-    flags_a0.account_rate = checked_a0 && rate_low_a0;
-  end
-
-  // A change needs a matched entry or a free way. A report finding neither loses its position move.
-  assign fill_quantity_a0 = fill_a0 ? event_a0.quantity : '0;
-  assign position_change_a0 = (new_quantity_a0 != old_quantity_a0 || fill_quantity_a0 != '0)
-      && (position_found_a0 || position_free_a0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expo_eval_flags_a1 <= '0;
-    end else begin
-      expo_eval_flags_a1 <= flags_a0;
-    end
-  end
-
-  // A0 TO A1
-  position_entry_t pre_position_q;
-  account_state_t pre_account_q;
-  logic [QUANTITY_WIDTH-1:0] new_quantity_q;
-  logic [QUANTITY_WIDTH-1:0] old_quantity_q;
-  logic [NOTIONAL_WIDTH-1:0] new_notional_q;
-  logic [NOTIONAL_WIDTH-1:0] old_notional_q;
-  logic [QUANTITY_WIDTH-1:0] fill_quantity_q;
-  logic [NOTIONAL_WIDTH-1:0] executed_q;
-  logic [TOKEN_WIDTH-1:0] level_kept_q;
-  logic [TOKEN_WIDTH-1:0] level_taken_q;
-  logic sell_q;
-  logic order_q;
-  logic checked_q;
-  logic report_q;
-  logic writes_bucket_q;
-  logic position_change_q;
-  logic access_position_q;
-  logic access_account_q;
-  logic access_write_q;
+  erd_bucket_update u_bucket_update (
+      .level         (level_before),
+      .refill        (kill_expo_refill_l1),
+      .burst         (burst_w4),
+      .burst_less_one(burst_less_one_w4),
+      .burst_zero    (burst_zero_w4),
+      .level_kept    (level_kept),
+      .level_taken   (level_taken),
+      .rate_low      (rate_low)
+  );
 
   always_ff @(posedge clk) begin
-    if (eval_all_apply_valid_a0) begin
-      pre_position_q  <= position_row_a0;
-      pre_account_q   <= account_row_a0;
-      new_quantity_q  <= new_quantity_a0;
-      old_quantity_q  <= old_quantity_a0;
-      new_notional_q  <= new_notional_a0;
-      old_notional_q  <= old_notional_a0;
-      fill_quantity_q <= fill_quantity_a0;
-      executed_q      <= executed_a0;
-      level_kept_q    <= level_kept_a0;
-      level_taken_q   <= level_taken_a0;
-      sell_q          <= sell_a0;
+    if (phase[1]) begin
+      executed_fill_q <= executed_carry ? NOTIONAL_MAX : executed_sum;
+      level_kept_q    <= level_kept;
+      level_taken_q   <= level_taken;
+      rate_low_q      <= rate_low;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_q           <= 1'b0;
-      checked_q         <= 1'b0;
-      report_q          <= 1'b0;
-      writes_bucket_q   <= 1'b0;
-      position_change_q <= 1'b0;
-      access_position_q <= 1'b0;
-      access_account_q  <= 1'b0;
-      access_write_q    <= 1'b0;
-    end else if (eval_all_apply_valid_a0) begin
-      order_q           <= order_a0;
-      checked_q         <= checked_a0;
-      report_q          <= report_a0;
-      writes_bucket_q   <= writes_bucket_a0;
-      position_change_q <= position_change_a0;
-      access_position_q <= access_position_a0;
-      access_account_q  <= access_account_a0;
-      access_write_q    <= event_a0.access.write;
+  // L2: SUMS
+  reservation_t [OUTCOMES-1:0] report_change;
+  position_entry_t order_position_base;
+  logic [NOTIONAL_WIDTH-1:0] order_executed;
+
+  assign report_change = {otable_expo_report_accept_l2, otable_expo_report_reject_l2};
+
+  // A register write first on the order's position way is the order's starting row.
+  always_comb begin
+    order_position_base = position_l1[LANE_ORDER];
+    if (report_first && report_position_write && same_position_set && position_found_l1[LANE_ORDER]
+        && position_way_l1[LANE_REPORT] == position_way_l1[LANE_ORDER]) begin
+      order_position_base = write_position;
     end
   end
 
-  // A1 POST-IMAGES
-  position_entry_t moved_position_a1;
-  logic [NOTIONAL_WIDTH-1:0] open_notional_a1;
+  assign order_executed = report_first && same_account && fill && report_change[REJECT].applies
+      ? executed_fill_q : account_l1[LANE_ORDER].executed_notional;
+
+  logic signed [POSITION_WIDTH-1:0] order_net;
+  logic [POSITION_WIDTH-1:0] order_open_buy;
+  logic [POSITION_WIDTH-1:0] order_open_sell;
+  logic signed [OUTCOMES-1:0][POSITION_WIDTH-1:0] report_net;
+  logic [OUTCOMES-1:0][POSITION_WIDTH-1:0] report_open_buy;
+  logic [OUTCOMES-1:0][POSITION_WIDTH-1:0] report_open_sell;
+  logic long_over;
+  logic short_over;
+  logic short_positive;
+
+  erd_position_check u_position_check (
+      .order_base      (order_position_base),
+      .report_base     (position_l1[LANE_REPORT]),
+      .order_change    (otable_expo_order_reservation_l2),
+      .report_change   (report_change),
+      .fill_quantity   (ingress_all_report_w4.quantity),
+      .fill            (fill),
+      .order_moves     (order_moves),
+      .report_first    (report_first),
+      .same_position   (same_position),
+      .same_entry      (otable_expo_same_entry_l2),
+      .long_limit      (long_limit_w4),
+      .short_limit     (short_limit_w4),
+      .order_net       (order_net),
+      .order_open_buy  (order_open_buy),
+      .order_open_sell (order_open_sell),
+      .report_net      (report_net),
+      .report_open_buy (report_open_buy),
+      .report_open_sell(report_open_sell),
+      .long_over       (long_over),
+      .short_over      (short_over),
+      .short_positive  (short_positive)
+  );
+
+  logic [NOTIONAL_WIDTH-1:0] order_open_low;
+  logic [NOTIONAL_WIDTH-1:0] order_open_high;
+  logic [OUTCOMES-1:0][NOTIONAL_WIDTH-1:0] report_open_low;
+  logic [OUTCOMES-1:0][NOTIONAL_WIDTH-1:0] report_open_high;
+  logic order_floor_wins;
+  logic [OUTCOMES-1:0] report_floor_wins;
+  logic [1:0] credit_over_limit;
+  logic [1:0] credit_overflow;
+
+  erd_credit_check u_credit_check (
+      .order_open       (report_first && same_account && report_account_write
+          ? write_account.open_notional : account_l1[LANE_ORDER].open_notional),
+      .order_executed(order_executed),
+      .report_open(account_l1[LANE_REPORT].open_notional),
+      .credit_limit(credit_limit_w4),
+      .order_change(otable_expo_order_reservation_l2),
+      .report_change(report_change),
+      .fill_release(otable_expo_release_l2),
+      .order_moves(order_moves),
+      .report_first(report_first),
+      .same_account(same_account && !report_account_write),
+      .same_entry(otable_expo_same_entry_l2),
+      .order_open_low(order_open_low),
+      .order_open_high(order_open_high),
+      .report_open_low(report_open_low),
+      .report_open_high(report_open_high),
+      .order_floor_wins(order_floor_wins),
+      .report_floor_wins(report_floor_wins),
+      .credit_over_limit(credit_over_limit),
+      .credit_overflow(credit_overflow)
+  );
+
+  // L2 REGISTERS
+  logic signed [POSITION_WIDTH-1:0] order_net_q;
+  logic [POSITION_WIDTH-1:0] order_open_buy_q;
+  logic [POSITION_WIDTH-1:0] order_open_sell_q;
+  logic signed [OUTCOMES-1:0][POSITION_WIDTH-1:0] report_net_q;
+  logic [OUTCOMES-1:0][POSITION_WIDTH-1:0] report_open_buy_q;
+  logic [OUTCOMES-1:0][POSITION_WIDTH-1:0] report_open_sell_q;
+  logic long_over_q;
+  logic short_over_q;
+  logic short_positive_q;
+  logic [NOTIONAL_WIDTH-1:0] order_open_low_q;
+  logic [NOTIONAL_WIDTH-1:0] order_open_high_q;
+  logic [OUTCOMES-1:0][NOTIONAL_WIDTH-1:0] report_open_low_q;
+  logic [OUTCOMES-1:0][NOTIONAL_WIDTH-1:0] report_open_high_q;
+  logic order_floor_wins_q;
+  logic [OUTCOMES-1:0] report_floor_wins_q;
+  logic [1:0] credit_over_limit_q;
+  logic [1:0] credit_overflow_q;
+
+  always_ff @(posedge clk) begin
+    if (phase[2]) begin
+      order_net_q         <= order_net;
+      order_open_buy_q    <= order_open_buy;
+      order_open_sell_q   <= order_open_sell;
+      report_net_q        <= report_net;
+      report_open_buy_q   <= report_open_buy;
+      report_open_sell_q  <= report_open_sell;
+      long_over_q         <= long_over;
+      short_over_q        <= short_over;
+      short_positive_q    <= short_positive;
+      order_open_low_q    <= order_open_low;
+      order_open_high_q   <= order_open_high;
+      report_open_low_q   <= report_open_low;
+      report_open_high_q  <= report_open_high;
+      order_floor_wins_q  <= order_floor_wins;
+      report_floor_wins_q <= report_floor_wins;
+      credit_over_limit_q <= credit_over_limit;
+      credit_overflow_q   <= credit_overflow;
+    end
+  end
+
+  // L3: IMAGES AND FLAGS
+  exposure_flags_t order_flags;
+  logic order_found;
+  logic order_position_room;
 
   erd_exposure_update u_exposure_update (
-      .position_before     (pre_position_q),
-      .account             (eval_all_apply_event_a1.account),
-      .instrument          (eval_all_apply_event_a1.instrument),
-      .sell                (sell_q),
-      .new_quantity        (new_quantity_q),
-      .old_quantity        (old_quantity_q),
-      .fill_quantity       (fill_quantity_q),
-      .position_after      (moved_position_a1),
-      .open_notional_before(pre_account_q.open_notional),
-      .new_notional        (new_notional_q),
-      .old_notional        (old_notional_q),
-      .open_notional_after (open_notional_a1)
+      .order_lane            (ingress_all_order_w4),
+      .report_lane           (ingress_all_report_w4),
+      .report_first          (report_first),
+      .order_moves           (order_moves),
+      .writes_bucket         (writes_bucket),
+      .report_event          (report_event),
+      .fill                  (fill),
+      .report_account_write  (report_account_write),
+      .report_position_write (report_position_write),
+      .same_account          (same_account),
+      .same_position         (same_position),
+      .same_position_set     (same_position_set),
+      .same_entry            (otable_expo_same_entry_l2),
+      .order_change          (otable_expo_order_reservation_l2),
+      .report_change         (report_change),
+      .position_found        (position_found_l1),
+      .position_way          (position_way_l1),
+      .position_valid        (position_valid_l1),
+      .account               (account_l1),
+      .write_position        (write_position),
+      .write_account         (write_account),
+      .executed_fill         (executed_fill_q),
+      .level_kept            (level_kept_q),
+      .level_taken           (level_taken_q),
+      .order_net             (order_net_q),
+      .order_open_buy        (order_open_buy_q),
+      .order_open_sell       (order_open_sell_q),
+      .report_net            (report_net_q),
+      .report_open_buy       (report_open_buy_q),
+      .report_open_sell      (report_open_sell_q),
+      .order_open_low        (order_open_low_q),
+      .order_open_high       (order_open_high_q),
+      .report_open_low       (report_open_low_q),
+      .report_open_high      (report_open_high_q),
+      .order_floor_wins      (order_floor_wins_q),
+      .report_floor_wins     (report_floor_wins_q),
+      .position_order_image  (position_order_image),
+      .position_order_writes (position_order_writes),
+      .position_order_way    (position_order_way),
+      .position_report_image (position_report_image),
+      .position_report_writes(position_report_writes),
+      .position_report_way   (position_report_way),
+      .account_image         (account_image),
+      .account_image_writes  (account_image_writes),
+      .order_found           (order_found),
+      .order_position_room   (order_position_room)
   );
 
-  // A1 DECISION
-  // Checkpointed recovery (High-Performance Superscalar CPU: Microarchitecture Analysis and Design,
-  // section 4.6): the pre-image is the checkpoint and goes forward on a reject. The bucket is the
-  // exception, refilled and stamped by every order, with the token taken only on accept.
-  logic accept_a1;
-  logic order_moves_a1;
-  logic access_write_position_a1;
-  logic access_write_account_a1;
-  logic take_token_a1;
+  // Replaces are checked only on a positive delta. The notional delta after a fill of the same
+  // entry is known only from the floor compare.
+  logic checked_position;
+  logic checked_credit;
+  logic two_sums;
+  logic order_sell;
 
-  assign accept_a1 = eval_all_apply_accept_a1;
-  assign order_moves_a1 = order_q && accept_a1;
-  assign access_write_position_a1 = access_position_q && access_write_q;
-  assign access_write_account_a1 = access_account_q && access_write_q;
-  assign take_token_a1 = checked_q && accept_a1;
-
-  assign push_position_a1 = eval_all_apply_valid_a1 && (access_write_position_a1
-      || (order_moves_a1 || report_q) && position_change_q);
-  assign push_account_a1 = eval_all_apply_valid_a1 && (access_write_account_a1
-      || order_q && writes_bucket_q || report_q);
+  assign order_sell = otable_expo_order_reservation_l2.sell;
+  assign checked_position = order_new
+      || (order_replace && otable_expo_order_reservation_l2.quantity_increase);
+  assign checked_credit = order_new || (order_replace
+      && (otable_expo_order_reservation_l2.notional_release ? order_floor_wins_q
+                                                            : otable_expo_order_reservation_l2.notional_increase));
+  assign two_sums = (otable_expo_same_entry_l2 && otable_expo_order_reservation_l2.notional_floored)
+      || (report_first && same_account && !otable_expo_same_entry_l2
+          && report_change[REJECT].applies && report_change[REJECT].notional_floored);
 
   always_comb begin
-    if (access_write_position_a1) begin
-      post_position_a1 = regs_state_write_row_q[POSITION_ENTRY_WIDTH-1:0];
-    end else if ((order_moves_a1 || report_q) && position_change_q) begin
-      post_position_a1 = moved_position_a1;
-    end else begin
-      post_position_a1 = pre_position_q;
-    end
+    order_flags = '0;
+    order_flags.set_full = order_new && !order_found && !order_position_room;
+    order_flags.short_sell_restricted = checked_position && order_sell && short_sell_restricted_w4
+        && short_positive_q;
+    order_flags.long_limit = checked_position && !order_sell && long_over_q;
+    order_flags.short_limit = checked_position && order_sell && short_over_q;
+    order_flags.credit_overflow = checked_credit
+        && (credit_overflow_q[0] || (two_sums && credit_overflow_q[1]));
+    order_flags.credit_limit = checked_credit
+        && (credit_over_limit_q[0] || (two_sums && credit_over_limit_q[1]));
+    order_flags.account_rate = order_moves && rate_low_q;
   end
 
-  always_comb begin
-    post_account_a1 = pre_account_q;
-    if (access_write_account_a1) begin
-      post_account_a1 = regs_state_write_row_q[ACCOUNT_STATE_WIDTH-1:0];
-    end else if (order_q) begin
-      if (writes_bucket_q) begin
-        post_account_a1.bucket_time  = eval_all_apply_event_a1.tod;
-        post_account_a1.bucket_level = take_token_a1 ? level_taken_q : level_kept_q;
-      end
-      if (accept_a1) post_account_a1.open_notional = open_notional_a1;
-    end else if (report_q) begin
-      post_account_a1.open_notional     = open_notional_a1;
-      post_account_a1.executed_notional = executed_q;
-    end
-  end
+  assign expo_eval_flags_l3 = order_flags;
 
-  // REGISTER READS
-  assign expo_regs_read_valid_a1 = eval_all_apply_valid_a1 && !access_write_q
-      && (access_position_q || access_account_q);
-  assign expo_regs_read_row_a1 = access_position_q ? ACCOUNT_STATE_WIDTH'(pre_position_q)
-                                                   : pre_account_q;
+  // ROUND RECORD FOR L4
+  logic report_first_q;
+  logic same_account_q;
+  logic same_position_q;
+  logic order_sell_q;
+  logic report_sell_q;
+  logic [OUTCOMES-1:0] report_sell_outcome_q;
+  logic access_read_q;
+  logic access_account_q;
+  logic order_position_same_way_q;
 
-  // AUDIT FIGURES
-  // Figures are formed in the cycle after a1 from the checkpoint and post-image registers, which
-  // both still hold this event, so the adds stay out of the loop cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expo_audit_valid_a2 <= 1'b0;
-    end else begin
-      expo_audit_valid_a2 <= eval_all_apply_valid_a1 && (eval_all_apply_event_a1.kind == EVENT_ORDER
-          || eval_all_apply_event_a1.kind == EVENT_REPORT);
+      report_first_q  <= 1'b0;
+      same_account_q  <= 1'b0;
+      same_position_q <= 1'b0;
+      access_read_q   <= 1'b0;
+    end else if (phase[3]) begin
+      report_first_q <= report_first;
+      same_account_q <= same_account;
+      same_position_q <= same_position;
+      access_read_q   <= ingress_all_report_w4.kind == EVENT_ACCESS
+          && !ingress_all_report_w4.access.write
+          && (account_access(
+          ingress_all_report_w4
+      ) || position_access(
+          ingress_all_report_w4
+      ));
     end
   end
 
-  erd_exposure_figures u_exposure_figures (
-      .sell           (sell_q),
-      .position_before(pre_position_q),
-      .position_after (position_image_q),
-      .account_before (pre_account_q),
-      .account_after  (account_image_q),
-      .figures        (expo_audit_figures_a2)
+  always_ff @(posedge clk) begin
+    if (phase[3]) begin
+      order_sell_q <= order_sell;
+      report_sell_outcome_q <= {report_change[ACCEPT].sell, report_change[REJECT].sell};
+      access_account_q <= account_access(ingress_all_report_w4);
+      order_position_same_way_q <= order_moves && same_position_set
+          && position_order_way == ingress_all_report_w4.access.way;
+    end
+  end
+
+  // FIGURES, L4
+  // The order's starting row is its reject image, and the report's is the order's image of the
+  // decided outcome when the order came first on the same row.
+  logic decision;
+  account_state_t order_account_before;
+  account_state_t order_account_after;
+  account_state_t report_account_before;
+  account_state_t report_account_after;
+  position_entry_t order_position_before;
+  position_entry_t order_position_after;
+  position_entry_t report_position_before;
+  position_entry_t report_position_after;
+  audit_figures_t order_figures;
+  audit_figures_t report_figures;
+
+  assign decision = eval_expo_accept_l4;
+  assign report_sell_q = report_sell_outcome_q[decision];
+
+  always_comb begin
+    order_account_before = account_image_q[LANE_ORDER][REJECT];
+    order_account_after = account_image_q[LANE_ORDER][decision];
+    order_position_before = report_first_q && same_position_q
+        ? position_report_image_q[REJECT] : position_l1[LANE_ORDER];
+    order_position_after = decision ? position_order_image_q : order_position_before;
+
+    report_account_before = account_l1[LANE_REPORT];
+    if (!report_first_q && same_account_q) report_account_before = order_account_after;
+    report_account_after   = account_image_q[LANE_REPORT][decision];
+    report_position_before = position_l1[LANE_REPORT];
+    if (!report_first_q && same_position_q && decision)
+      report_position_before = order_position_after;
+    report_position_after = position_report_image_q[decision];
+  end
+
+  erd_exposure_figures u_order_figures (
+      .sell           (order_sell_q),
+      .position_before(order_position_before),
+      .position_after (order_position_after),
+      .account_before (order_account_before),
+      .account_after  (order_account_after),
+      .figures        (order_figures)
   );
+
+  erd_exposure_figures u_report_figures (
+      .sell           (report_sell_q),
+      .position_before(report_position_before),
+      .position_after (report_position_after),
+      .account_before (report_account_before),
+      .account_after  (report_account_after),
+      .figures        (report_figures)
+  );
+
+  always_ff @(posedge clk) begin
+    if (phase[0]) begin
+      expo_audit_order_figures_l5  <= order_figures;
+      expo_audit_report_figures_l5 <= report_figures;
+    end
+  end
+
+  // REGISTER READS, L5
+  // A read sees the order of the round when the order came first on the same row.
+  logic [ACCOUNT_STATE_WIDTH-1:0] read_row;
+
+  always_comb begin
+    if (access_account_q) begin
+      read_row = report_account_before;
+    end else if (!report_first_q && order_position_same_way_q && decision) begin
+      read_row = ACCOUNT_STATE_WIDTH'(position_order_image_q);
+    end else begin
+      read_row = ACCOUNT_STATE_WIDTH'(position_l1[LANE_REPORT]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) expo_regs_read_valid_l5 <= 1'b0;
+    else expo_regs_read_valid_l5 <= phase[0] && access_read_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase[0]) expo_regs_read_row_l5 <= read_row;
+  end
 
 endmodule

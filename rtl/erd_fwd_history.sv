@@ -1,4 +1,4 @@
-// Ring of the most recent applied table writes, searched by index and way.
+// Ring of the most recent final images of a state table, searched by index and way.
 module erd_fwd_history
   import erd_pkg::*;
 #(
@@ -6,157 +6,94 @@ module erd_fwd_history
     parameter int ROW_WIDTH = ORDER_ENTRY_WIDTH,
     parameter int WAYS_USED = WAYS,
     parameter int DEPTH = HISTORY_DEPTH,
-    localparam int SLOT_WIDTH = $clog2(DEPTH)
+    parameter int PORTS = 2,
+    localparam int SLOT_WIDTH = $clog2(DEPTH),
+    localparam int WAY_SELECT_WIDTH = WAYS_USED > 1 ? $clog2(WAYS_USED) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // PUSH
-    input  logic                   push_valid,
-    input  logic [INDEX_WIDTH-1:0] push_index,
-    input  logic [  WAY_WIDTH-1:0] push_way,
-    input  logic [  ROW_WIDTH-1:0] push_row,
-    output logic [   SLOT_WIDTH:0] push_slot,
+    // Port 0 is older than port 1 when both push in one cycle.
+    input logic [PORTS-1:0]                       push_valid,
+    input logic [PORTS-1:0][     INDEX_WIDTH-1:0] push_index,
+    input logic [PORTS-1:0][WAY_SELECT_WIDTH-1:0] push_way,
+    input logic [PORTS-1:0][       ROW_WIDTH-1:0] push_row,
 
-    // LOOKUP, two cycles
-    input  logic [INDEX_WIDTH-1:0]                lookup_index,
-    output logic [  WAYS_USED-1:0]                lookup_hit,
-    output logic [  WAYS_USED-1:0][ROW_WIDTH-1:0] lookup_row,
-
-    // SUPERSEDED QUERY
-    input  logic [SLOT_WIDTH:0] query_slot,
-    output logic                query_superseded
+    // LOOKUP
+    // Sees every push of earlier cycles, none of this one.
+    input  logic [PORTS-1:0][INDEX_WIDTH-1:0]                lookup_index,
+    output logic [PORTS-1:0][  WAYS_USED-1:0]                lookup_hit,
+    output logic [PORTS-1:0][  WAYS_USED-1:0][ROW_WIDTH-1:0] lookup_row
 );
 
-  if (DEPTH < 2 || (1 << SLOT_WIDTH) != DEPTH) begin : g_depth_check
-    $error("erd_fwd_history needs a power-of-two DEPTH of at least 2");
+  if (DEPTH < PORTS || (1 << SLOT_WIDTH) != DEPTH) begin : g_depth_check
+    $error("erd_fwd_history needs a power-of-two DEPTH of at least PORTS");
   end
 
-  if (WAYS_USED < 1 || WAYS_USED > WAYS) begin : g_ways_check
-    $error("erd_fwd_history needs WAYS_USED between 1 and WAYS");
+  if (PORTS != 2) begin : g_ports_check
+    $error("erd_fwd_history pushes from exactly two ports");
   end
 
   // RING
-  logic [SLOT_WIDTH:0] write_pointer_q;
+  logic [SLOT_WIDTH-1:0] write_slot_q;
   logic [DEPTH-1:0] entry_valid_q;
   logic [INDEX_WIDTH-1:0] entry_index_q[DEPTH];
-  logic [WAY_WIDTH-1:0] entry_way_q[DEPTH];
+  logic [WAY_SELECT_WIDTH-1:0] entry_way_q[DEPTH];
   logic [ROW_WIDTH-1:0] entry_row_q[DEPTH];
-  logic [SLOT_WIDTH-1:0] write_slot;
 
-  assign write_slot = write_pointer_q[SLOT_WIDTH-1:0];
-  assign push_slot  = write_pointer_q;
+  // Port 1 takes the slot after port 0 only when port 0 pushes too.
+  logic [PORTS-1:0][SLOT_WIDTH-1:0] port_slot;
+  logic [SLOT_WIDTH-1:0] write_slot_d;
+
+  assign port_slot[0] = write_slot_q;
+  assign port_slot[1] = write_slot_q + SLOT_WIDTH'(push_valid[0]);
+  assign write_slot_d = write_slot_q + SLOT_WIDTH'(push_valid[0]) + SLOT_WIDTH'(push_valid[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_pointer_q <= '0;
-      entry_valid_q   <= '0;
+      write_slot_q  <= '0;
+      entry_valid_q <= '0;
       for (int slot = 0; slot < DEPTH; slot++) begin
         entry_index_q[slot] <= '0;
         entry_way_q[slot]   <= '0;
       end
-    end else if (push_valid) begin
-      write_pointer_q           <= write_pointer_q + 1'b1;
-      entry_valid_q[write_slot] <= 1'b1;
-      entry_index_q[write_slot] <= push_index;
-      entry_way_q[write_slot]   <= push_way;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push_valid) entry_row_q[write_slot] <= push_row;
-  end
-
-  // ENTRY AGE
-  // Age 1 is the newest entry and age DEPTH the slot the next push overwrites.
-  logic [SLOT_WIDTH:0] entry_age[DEPTH];
-
-  always_comb begin
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      entry_age[slot] = {1'b0, write_slot - SLOT_WIDTH'(slot) - 1'b1} + 1'b1;
-    end
-  end
-
-  // LOOKUP STAGE 1: compare and pick the youngest per way
-  logic [WAYS_USED-1:0] select_hit;
-  logic [WAYS_USED-1:0][SLOT_WIDTH-1:0] select_slot;
-  logic [WAYS_USED-1:0] select_evicted;
-  logic [WAYS_USED-1:0] select_hit_q;
-  logic [WAYS_USED-1:0][SLOT_WIDTH-1:0] select_slot_q;
-  logic [WAYS_USED-1:0] select_evicted_q;
-
-  always_comb begin
-    select_hit  = '0;
-    select_slot = '0;
-    for (int way = 0; way < WAYS_USED; way++) begin
-      for (int age = DEPTH; age >= 1; age--) begin
-        if (entry_valid_q[write_slot-SLOT_WIDTH'(age)]
-            && entry_index_q[write_slot-SLOT_WIDTH'(age)] == lookup_index
-            && entry_way_q[write_slot-SLOT_WIDTH'(age)] == WAY_WIDTH'(way)) begin
-          select_hit[way]  = 1'b1;
-          select_slot[way] = write_slot - SLOT_WIDTH'(age);
+    end else begin
+      write_slot_q <= write_slot_d;
+      for (int port = 0; port < PORTS; port++) begin
+        if (push_valid[port]) begin
+          entry_valid_q[port_slot[port]] <= 1'b1;
+          entry_index_q[port_slot[port]] <= push_index[port];
+          entry_way_q[port_slot[port]]   <= push_way[port];
         end
       end
     end
   end
 
-  // A push at the end of this cycle overwrites the oldest entry, which may be the one picked.
-  always_comb begin
-    for (int way = 0; way < WAYS_USED; way++) begin
-      select_evicted[way] = push_valid && select_slot[way] == write_slot;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_hit_q     <= '0;
-      select_slot_q    <= '0;
-      select_evicted_q <= '0;
-    end else begin
-      select_hit_q     <= select_hit;
-      select_slot_q    <= select_slot;
-      select_evicted_q <= select_evicted;
-    end
-  end
-
-  // EVICTED ROW
-  logic [ROW_WIDTH-1:0] evicted_row_q;
-
   always_ff @(posedge clk) begin
-    if (push_valid) evicted_row_q <= entry_row_q[write_slot];
-  end
-
-  // LOOKUP STAGE 2: row select
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lookup_hit <= '0;
-    else lookup_hit <= select_hit_q;
-  end
-
-  for (genvar way = 0; way < WAYS_USED; way++) begin : g_way
-    logic [ROW_WIDTH-1:0] selected_row;
-
-    assign selected_row = select_evicted_q[way] ? evicted_row_q : entry_row_q[select_slot_q[way]];
-
-    always_ff @(posedge clk) begin
-      if (select_hit_q[way]) lookup_row[way] <= selected_row;
+    for (int port = 0; port < PORTS; port++) begin
+      if (push_valid[port]) entry_row_q[port_slot[port]] <= push_row[port];
     end
   end
 
-  // SUPERSEDED QUERY
-  // The queried entry must still be in the ring, so at most DEPTH pushes old.
-  logic [  SLOT_WIDTH:0] query_age;
-  logic [SLOT_WIDTH-1:0] query_slot_low;
-
-  assign query_age = write_pointer_q - query_slot;
-  assign query_slot_low = query_slot[SLOT_WIDTH-1:0];
-
-  always_comb begin
-    query_superseded = 1'b0;
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      if (entry_valid_q[slot] && entry_age[slot] < query_age
-          && entry_index_q[slot] == entry_index_q[query_slot_low]
-          && entry_way_q[slot] == entry_way_q[query_slot_low]) begin
-        query_superseded = 1'b1;
+  // LOOKUP
+  // Store-to-load forwarding (High-Performance Superscalar CPU: Microarchitecture Analysis and
+  // Design, section 8.3): each way takes the youngest matching entry, so the search runs from the
+  // oldest slot to the newest and the last hit wins.
+  for (genvar port = 0; port < PORTS; port++) begin : g_lookup
+    for (genvar way = 0; way < WAYS_USED; way++) begin : g_way
+      always_comb begin
+        logic [SLOT_WIDTH-1:0] slot;
+        lookup_hit[port][way] = 1'b0;
+        lookup_row[port][way] = '0;
+        for (int age = DEPTH; age >= 1; age--) begin
+          slot = write_slot_q - SLOT_WIDTH'(age);
+          if (entry_valid_q[slot] && entry_index_q[slot] == lookup_index[port]
+              && entry_way_q[slot] == WAY_SELECT_WIDTH'(way)) begin
+            lookup_hit[port][way] = 1'b1;
+            lookup_row[port][way] = entry_row_q[slot];
+          end
+        end
       end
     end
   end

@@ -9,6 +9,7 @@ rtl/erd_booth_pp.sv
 rtl/erd_dadda_tree.sv
 rtl/erd_prefix_add.sv
 rtl/erd_booth_mul.sv
+rtl/erd_row_sum.sv
 rtl/erd_fwd_history.sv
 rtl/erd_egress_skid.sv
 rtl/erd_ingress.sv
@@ -21,9 +22,12 @@ rtl/erd_notional_mul.sv
 rtl/erd_static_checks.sv
 rtl/erd_verdict_wheel.sv
 rtl/erd_check_eval.sv
-rtl/erd_order_apply.sv
-rtl/erd_order_table.sv
 rtl/erd_report_proc.sv
+rtl/erd_order_reduce.sv
+rtl/erd_order_resolve.sv
+rtl/erd_order_apply.sv
+rtl/erd_order_images.sv
+rtl/erd_order_table.sv
 rtl/erd_position_check.sv
 rtl/erd_credit_check.sv
 rtl/erd_position_table.sv

@@ -135,9 +135,6 @@ module erd_gate
   table_response_t tables_regs_response;
   price_response_t price_regs_response;
   static_products_t mul_eval_checks_w4;
-  report_effect_t report_otable_effect_a0;
-  logic otable_report_hit_a0;
-  order_entry_t otable_report_entry_a0;
 
   // PRODUCTS
   order_products_t mul_all_order_products_w4;
@@ -150,9 +147,11 @@ module erd_gate
   reason_e eval_audit_reason_l5;
 
   // LOOP FLAGS AND IMAGES
-  logic otable_expo_hit_a0;
-  order_entry_t otable_expo_old_entry_a0;
-  order_entry_t otable_expo_new_entry_a0;
+  reservation_t otable_expo_order_reservation_l2;
+  reservation_t otable_expo_report_reject_l2;
+  reservation_t otable_expo_report_accept_l2;
+  logic otable_expo_same_entry_l2;
+  release_t otable_expo_release_l2;
   order_flags_t otable_eval_flags_l3;
   exposure_flags_t expo_eval_flags_l3;
   logic kill_eval_session_rate_l3;
@@ -174,10 +173,10 @@ module erd_gate
   logic [31:0] audit_regs_counter_value;
 
   // STATE TABLE REGISTER READS
-  logic otable_regs_read_valid_a1;
-  logic [ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1;
-  logic expo_regs_read_valid_a1;
-  logic [ACCOUNT_STATE_WIDTH-1:0] expo_regs_read_row_a1;
+  logic otable_regs_read_valid_l5;
+  logic [ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_l5;
+  logic expo_regs_read_valid_l5;
+  logic [ACCOUNT_STATE_WIDTH-1:0] expo_regs_read_row_l5;
 
   erd_reset_sync u_reset_sync (
       .clk        (clk),
@@ -268,10 +267,10 @@ module erd_gate
       .regs_ingress_access      (regs_ingress_access),
       .ingress_regs_access_taken(ingress_regs_access_taken),
       .regs_state_write_row_q   (regs_state_write_row_q),
-      .otable_regs_read_valid_a1(otable_regs_read_valid_a1),
-      .otable_regs_read_row_a1  (otable_regs_read_row_a1),
-      .expo_regs_read_valid_a1  (expo_regs_read_valid_a1),
-      .expo_regs_read_row_a1    (expo_regs_read_row_a1),
+      .otable_regs_read_valid_a1(otable_regs_read_valid_l5),
+      .otable_regs_read_row_a1  (otable_regs_read_row_l5),
+      .expo_regs_read_valid_a1  (expo_regs_read_valid_l5),
+      .expo_regs_read_row_a1    (expo_regs_read_row_l5),
       .regs_kill_write_valid    (regs_kill_write_valid),
       .regs_kill_write_level    (regs_kill_write_level),
       .regs_kill_write_index    (regs_kill_write_index),
@@ -364,90 +363,67 @@ module erd_gate
   );
 
   erd_order_table u_order_table (
-      .clk                       (clk),
-      .rst_n                     (gate_rst_n),
-      .ingress_all_phase_q       (ingress_all_phase_q),
-      .ingress_all_order_w2      (ingress_all_order_w2),
-      .ingress_all_order_w3      (ingress_all_order_w3),
-      .ingress_all_order_w4      (ingress_all_order_w4),
-      .ingress_all_report_w2     (ingress_all_report_w2),
-      .ingress_all_report_w3     (ingress_all_report_w3),
-      .ingress_all_report_w4     (ingress_all_report_w4),
-      .regs_all_init_active_q    (regs_all_init_active_q),
-      .regs_all_init_row_q       (regs_all_init_row_q),
-      .mul_all_order_products_w4 (mul_all_order_products_w4),
-      .eval_all_apply_valid_a0   (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0  (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0   (eval_all_apply_event_a0),
-      .eval_all_apply_valid_a1   (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1  (eval_all_apply_report_a1),
-      .eval_all_apply_accept_a1  (eval_all_apply_accept_a1),
-      .kill_all_global_q         (kill_all_global_q),
-      .kill_all_session_q        (kill_all_session_q),
-      .kill_all_account_q        (kill_all_account_q),
-      .regs_state_write_row_q    (regs_state_write_row_q),
-      .report_otable_effect_a0   (report_otable_effect_a0),
-      .otable_report_hit_a0      (otable_report_hit_a0),
-      .otable_report_entry_a0    (otable_report_entry_a0),
-      .otable_expo_hit_a0        (otable_expo_hit_a0),
-      .otable_expo_old_entry_a0  (otable_expo_old_entry_a0),
-      .otable_expo_new_entry_a0  (otable_expo_new_entry_a0),
-      .otable_eval_flags_a1      (otable_eval_flags_a1),
-      .otable_kill_visit_done_a1 (otable_kill_visit_done_a1),
-      .otable_kill_visit_mark_a1 (otable_kill_visit_mark_a1),
-      .otable_kill_visit_entry_a1(otable_kill_visit_entry_a1),
-      .otable_kill_rewalk_a1     (otable_kill_rewalk_a1),
-      .otable_audit_report_hit_a1(otable_audit_report_hit_a1),
-      .otable_audit_overfill_a1  (otable_audit_overfill_a1),
-      .otable_regs_read_valid_a1 (otable_regs_read_valid_a1),
-      .otable_regs_read_row_a1   (otable_regs_read_row_a1)
-  );
-
-  erd_report_proc u_report_proc (
-      .clk                       (clk),
-      .rst_n                     (gate_rst_n),
-      .ingress_all_phase_q       (ingress_all_phase_q),
-      .ingress_all_report_w3     (ingress_all_report_w3),
-      .ingress_all_report_w4     (ingress_all_report_w4),
-      .mul_all_report_products_w4(mul_all_report_products_w4),
-      .eval_all_apply_valid_a0   (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0  (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0   (eval_all_apply_event_a0),
-      .otable_report_hit_a0      (otable_report_hit_a0),
-      .otable_report_entry_a0    (otable_report_entry_a0),
-      .report_otable_effect_a0   (report_otable_effect_a0)
+      .clk                             (clk),
+      .rst_n                           (gate_rst_n),
+      .ingress_all_order_w2            (ingress_all_order_w2),
+      .ingress_all_order_w3            (ingress_all_order_w3),
+      .ingress_all_order_w4            (ingress_all_order_w4),
+      .ingress_all_report_w2           (ingress_all_report_w2),
+      .ingress_all_report_w3           (ingress_all_report_w3),
+      .ingress_all_report_w4           (ingress_all_report_w4),
+      .regs_all_init_active_q          (regs_all_init_active_q),
+      .regs_all_init_row_q             (regs_all_init_row_q),
+      .mul_all_order_products_w4       (mul_all_order_products_w4),
+      .mul_all_report_products_w4      (mul_all_report_products_w4),
+      .eval_otable_accept_l4           (eval_otable_accept_l4),
+      .kill_all_global_q               (kill_all_global_q),
+      .kill_all_session_q              (kill_all_session_q),
+      .kill_all_account_q              (kill_all_account_q),
+      .regs_state_write_row_q          (regs_state_write_row_q),
+      .otable_eval_flags_l3            (otable_eval_flags_l3),
+      .otable_expo_order_reservation_l2(otable_expo_order_reservation_l2),
+      .otable_expo_report_reject_l2    (otable_expo_report_reject_l2),
+      .otable_expo_report_accept_l2    (otable_expo_report_accept_l2),
+      .otable_expo_same_entry_l2       (otable_expo_same_entry_l2),
+      .otable_expo_release_l2          (otable_expo_release_l2),
+      .otable_kill_visit_valid_l5      (otable_kill_visit_valid_l5),
+      .otable_kill_visit_mark_l5       (otable_kill_visit_mark_l5),
+      .otable_kill_visit_entry_l5      (otable_kill_visit_entry_l5),
+      .otable_kill_rewalk_l5           (otable_kill_rewalk_l5),
+      .otable_audit_report_hit_l5      (otable_audit_report_hit_l5),
+      .otable_audit_overfill_l5        (otable_audit_overfill_l5),
+      .otable_regs_read_valid_l5       (otable_regs_read_valid_l5),
+      .otable_regs_read_row_l5         (otable_regs_read_row_l5)
   );
 
   erd_exposure u_exposure (
-      .clk                           (clk),
-      .rst_n                         (gate_rst_n),
-      .ingress_all_phase_q           (ingress_all_phase_q),
-      .ingress_all_order_w1          (ingress_all_order_w1),
-      .ingress_all_report_w1         (ingress_all_report_w1),
-      .regs_all_init_active_q        (regs_all_init_active_q),
-      .regs_all_init_row_q           (regs_all_init_row_q),
-      .tables_all_order_instrument_w2(tables_all_order_instrument_w2),
-      .tables_all_order_account_w2   (tables_all_order_account_w2),
-      .mul_all_order_products_w4     (mul_all_order_products_w4),
-      .mul_all_report_products_w4    (mul_all_report_products_w4),
-      .kill_expo_refill_w4           (kill_expo_refill_w4),
-      .eval_all_apply_valid_a0       (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0      (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0       (eval_all_apply_event_a0),
-      .eval_all_apply_valid_a1       (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1      (eval_all_apply_report_a1),
-      .eval_all_apply_event_a1       (eval_all_apply_event_a1),
-      .eval_all_apply_accept_a1      (eval_all_apply_accept_a1),
-      .otable_expo_hit_a0            (otable_expo_hit_a0),
-      .otable_expo_old_entry_a0      (otable_expo_old_entry_a0),
-      .otable_expo_new_entry_a0      (otable_expo_new_entry_a0),
-      .regs_state_write_row_q        (regs_state_write_row_q),
-      .expo_eval_flags_a1            (expo_eval_flags_a1),
-      .expo_kill_bucket_time_w3      (expo_kill_bucket_time_w3),
-      .expo_audit_valid_a2           (expo_audit_valid_a2),
-      .expo_audit_figures_a2         (expo_audit_figures_a2),
-      .expo_regs_read_valid_a1       (expo_regs_read_valid_a1),
-      .expo_regs_read_row_a1         (expo_regs_read_row_a1)
+      .clk                             (clk),
+      .rst_n                           (gate_rst_n),
+      .ingress_all_order_w2            (ingress_all_order_w2),
+      .ingress_all_order_w3            (ingress_all_order_w3),
+      .ingress_all_order_w4            (ingress_all_order_w4),
+      .ingress_all_report_w2           (ingress_all_report_w2),
+      .ingress_all_report_w3           (ingress_all_report_w3),
+      .ingress_all_report_w4           (ingress_all_report_w4),
+      .regs_all_init_active_q          (regs_all_init_active_q),
+      .regs_all_init_row_q             (regs_all_init_row_q),
+      .tables_all_order_instrument_w2  (tables_all_order_instrument_w2),
+      .tables_all_order_account_w2     (tables_all_order_account_w2),
+      .mul_all_report_products_w4      (mul_all_report_products_w4),
+      .otable_expo_order_reservation_l2(otable_expo_order_reservation_l2),
+      .otable_expo_report_reject_l2    (otable_expo_report_reject_l2),
+      .otable_expo_report_accept_l2    (otable_expo_report_accept_l2),
+      .otable_expo_same_entry_l2       (otable_expo_same_entry_l2),
+      .otable_expo_release_l2          (otable_expo_release_l2),
+      .kill_expo_refill_l1             (kill_expo_refill_l1),
+      .expo_kill_bucket_time_w3        (expo_kill_bucket_time_w3),
+      .eval_expo_accept_l4             (eval_expo_accept_l4),
+      .regs_state_write_row_q          (regs_state_write_row_q),
+      .expo_eval_flags_l3              (expo_eval_flags_l3),
+      .expo_audit_order_figures_l5     (expo_audit_order_figures_l5),
+      .expo_audit_report_figures_l5    (expo_audit_report_figures_l5),
+      .expo_regs_read_valid_l5         (expo_regs_read_valid_l5),
+      .expo_regs_read_row_l5           (expo_regs_read_row_l5)
   );
 
   erd_rate_kill u_rate_kill (

@@ -1,202 +1,303 @@
-// Open-order decision and accept image of one event in its a0 cycle.
+// Cross-lane decisions of a round on the open-order table: who acts on which way, and the flags.
 module erd_order_apply
   import erd_pkg::*;
 (
-    input logic  apply_valid,
-    input logic  apply_report,
-    // Records below are read only for the fields this step needs.
+    // ROUND
+    // The lanes are read only for keys, types and terms.
     // verilator lint_off UNUSEDSIGNAL
-    input lane_t apply_event,
-
-    // FORWARDED SET
-    input order_candidate_t                 candidate,
-    input logic                             bypass_valid,
-    input logic             [WAY_WIDTH-1:0] bypass_way,
-    input order_entry_t                     bypass_row,
-    input logic                             bypass_killed,
-
-    input order_products_t order_products,
-    input report_effect_t  report_effect,
+    input lane_t            order_lane,
+    input lane_t            report_lane,
+    input order_products_t  order_products,
+    input report_products_t report_products,
     // verilator lint_on UNUSEDSIGNAL
-    input order_entry_t    write_row,
+    input logic             report_first,
+    input logic             shared_set,
 
-    // REPORT PROCESSOR
-    output logic         report_hit,
-    output order_entry_t report_entry,
+    // RESOLVED VIEWS, L1
+    // verilator lint_off UNUSEDSIGNAL
+    input way_bits_t                    order_bits,
+    input logic                         order_hit,
+    input logic         [WAY_WIDTH-1:0] order_way,
+    input order_entry_t                 order_entry,
+    input logic         [WAY_WIDTH-1:0] order_free_way,
+    input way_bits_t                    report_bits,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                         report_hit,
+    input logic         [WAY_WIDTH-1:0] report_way,
+    input logic                         report_second_hit,
+    input logic         [WAY_WIDTH-1:0] report_second_way,
+    input logic                         order_killed,       // scope of the order's own keys
 
-    // EXPOSURE
-    output logic         expo_hit,
-    output order_entry_t expo_old_entry,
-    output order_entry_t expo_new_entry,
+    // L1 RESULTS
+    output logic report_hit_reject,
+    output logic report_hit_accept,
+    output logic insert_accept,
+    output logic cancel_accept,
+    output logic replace_accept,
+    output logic visit_mark_reject,
+    output logic visit_mark_accept,
+    output logic [WAY_WIDTH-1:0] visit_way_accept,
+    output logic visit_second_accept,  // the accept outcome marks the second way
+    output logic visit_insert_accept,  // the accept outcome marks the new entry
+    output logic access_order_accept,  // the accept outcome reads the order's image
+    output logic same_entry,
+    output reservation_t order_reservation,
 
-    // RESULT
-    output order_flags_t                 flags,
-    output order_entry_t                 image_row,
-    output logic         [WAY_WIDTH-1:0] image_way,
-    output logic                         image_change,
-    output logic                         visit_mark,
-    output logic                         visit_done,
-    output logic                         regs_read
+    // REPORT POST-IMAGE, L2 (report first)
+    // verilator lint_off UNUSEDSIGNAL
+    input report_flags_t report_flags_l2,
+    input order_entry_t  write_row,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          write_row_match,  // written row has the order's key
+    input logic          write_row_place,
+
+    // L2 RESULTS
+    output order_flags_t order_flags,
+    output logic order_writes,  // accept image holds a change
+    output logic order_holds,  // reject image covers the entry
+    output logic [WAY_WIDTH-1:0] order_target,
+    output logic order_from_report  // entry before the order is the report's
 );
 
-  // EVENT KIND
-  logic is_order;
-  logic is_report;
-  logic is_visit;
-  logic is_access;
-  logic is_new;
-  logic is_cancel;
-  logic is_replace;
-  logic malformed;
+  // EVENT KINDS
+  logic order_present;
+  logic order_new;
+  logic order_cancel;
+  logic order_replace;
+  logic order_named;
+  logic report_event;
+  logic visit_event;
+  logic access_event;
+  logic access_write;
+  logic key_equal;
+  logic place_equal;
 
-  assign is_order = apply_valid && !apply_report && apply_event.kind == EVENT_ORDER;
-  assign is_report = apply_valid && apply_report && apply_event.kind == EVENT_REPORT;
-  assign is_visit = apply_valid && apply_report && apply_event.kind == EVENT_VISIT;
-  assign is_access = apply_valid && apply_report && apply_event.kind == EVENT_ACCESS
-      && apply_event.access.table_id == TABLE_OPEN_ORDER;
-  assign is_new = is_order && apply_event.event_type == ORDER_NEW;
-  assign is_cancel = is_order && apply_event.event_type == ORDER_CANCEL;
-  assign is_replace = is_order && apply_event.event_type == ORDER_REPLACE;
-  assign malformed = apply_event.framing_error || apply_event.bad_field;
+  assign order_present = order_lane.kind == EVENT_ORDER;
+  assign order_new = order_present && order_lane.event_type == ORDER_NEW;
+  assign order_cancel = order_present && order_lane.event_type == ORDER_CANCEL;
+  assign order_replace = order_present && order_lane.event_type == ORDER_REPLACE;
+  assign order_named = order_cancel || order_replace;
+  assign report_event = report_lane.kind == EVENT_REPORT && !report_lane.framing_error
+      && !report_lane.bad_field;
+  assign visit_event = report_lane.kind == EVENT_VISIT;
+  assign access_event = report_lane.kind == EVENT_ACCESS
+      && report_lane.access.table_id == TABLE_OPEN_ORDER;
+  assign access_write = access_event && report_lane.access.write;
+  assign key_equal = order_lane.session == report_lane.session
+      && order_lane.session < SESSION_FIELD_WIDTH'(SESSIONS)
+      && order_lane.client_order_id == report_lane.client_order_id;
+  assign place_equal = order_lane.account == report_lane.account
+      && order_lane.instrument == report_lane.instrument;
 
-  // BYPASS WAY
-  logic bypass_key_match;
-  logic bypass_markable;
-  logic bypass_wanted;
+  // ORDER FIRST
+  // The order may change one way of the shared set. The report's accept outcome sees that change.
+  logic [WAY_WIDTH-1:0] first_target;
+  logic order_may_write;
+  logic order_ahead;
 
-  assign bypass_key_match = bypass_valid && bypass_row.valid
-      && apply_event.session[SESSION_FIELD_WIDTH-1:SESSION_INDEX_WIDTH] == '0
-      && bypass_row.session == apply_event.session[SESSION_INDEX_WIDTH-1:0]
-      && bypass_row.client_order_id == apply_event.client_order_id;
-  assign bypass_markable = bypass_valid && bypass_row.valid && !bypass_row.cancel_requested
-      && !bypass_row.cancel_pending
-      && bypass_killed;
+  assign first_target = order_new ? order_free_way : order_way;
+  assign order_may_write = order_new ? !order_hit && order_bits.valid != '1
+                                     : order_named && order_hit && order_bits.place[order_way];
+  assign order_ahead = !report_first && shared_set && order_may_write;
+
+  assign report_hit_reject = report_event && report_hit && report_bits.place[report_way];
+  assign insert_accept = order_ahead && order_new && report_event && key_equal;
+  assign cancel_accept = order_ahead && order_cancel && report_hit_reject
+      && report_way == first_target;
+  assign replace_accept = order_ahead && order_replace && report_hit_reject
+      && report_way == first_target;
+  assign report_hit_accept = insert_accept ? place_equal : report_hit_reject;
+
+  // A cancel of the visit's first choice moves the accept outcome to its second. A new order of a
+  // killed scope is markable itself when it lands below the first choice.
+  logic cancels_choice;
+  logic inserts_below;
+
+  assign cancels_choice = order_ahead && order_cancel && report_hit && report_way == first_target;
+  assign inserts_below = order_ahead && order_new && order_killed
+      && (!report_hit || first_target < report_way);
+  assign visit_mark_reject = visit_event && report_hit;
+  assign visit_second_accept = visit_event && cancels_choice;
+  assign visit_insert_accept = visit_event && !cancels_choice && inserts_below;
+  assign visit_mark_accept = visit_second_accept ? report_second_hit
+                           : visit_insert_accept || visit_mark_reject;
+  assign visit_way_accept = visit_second_accept ? report_second_way
+                          : visit_insert_accept ? first_target : report_way;
+  assign access_order_accept = order_ahead && access_event
+      && report_lane.access.way == first_target;
+
+  // REPORT FIRST ON THE SAME ENTRY
+  // The order's reservation then starts from the report's result.
+  logic report_ahead;
+  logic fill;
+  logic carries_terms;
+
+  assign report_ahead = report_first && shared_set;
+  assign same_entry = report_ahead && report_hit_reject && order_named && order_hit
+      && order_way == report_way;
+  assign fill = report_lane.event_type == REPORT_PARTIAL_FILL
+      || report_lane.event_type == REPORT_FULL_FILL;
+  assign carries_terms = (report_lane.event_type == REPORT_ACK
+      || report_lane.event_type == REPORT_REJECT) && report_lane.request == ORDER_REPLACE;
+
+  // The report's effect on a shared entry, as far as the order's reservation needs it.
+  logic [QUANTITY_WIDTH:0] leaves_less_fill;
+  logic report_takes_all;
+  logic [QUANTITY_WIDTH-1:0] report_leaves;
+  logic report_closes;
+
+  assign leaves_less_fill = {1'b0, order_entry.live.leaves} - {1'b0, report_lane.quantity};
+  assign report_takes_all = leaves_less_fill[QUANTITY_WIDTH] || leaves_less_fill == '0;
+  assign report_leaves = report_takes_all ? '0 : leaves_less_fill[QUANTITY_WIDTH-1:0];
+  assign report_closes = (fill && report_takes_all && !order_entry.replace_pending)
+      || (carries_terms && report_lane.quantity == '0)
+      || report_lane.event_type == REPORT_CANCEL_ACK
+      || report_lane.event_type == REPORT_UNSOLICITED
+      || (report_lane.event_type == REPORT_REJECT && report_lane.request == ORDER_NEW);
+
+  // ORDER RESERVATION
+  logic [QUANTITY_WIDTH-1:0] live_leaves;
+  logic [NOTIONAL_WIDTH-1:0] live_notional;
+  logic [QUANTITY_WIDTH-1:0] quantity;
+  logic [NOTIONAL_WIDTH-1:0] notional;
+  logic quantity_up;
+  logic notional_up;
+
+  assign quantity = order_lane.quantity;
+  assign notional = order_products.notional;
 
   always_comb begin
-    if (is_visit) bypass_wanted = bypass_markable;
-    else if (is_access) bypass_wanted = bypass_valid && bypass_way == apply_event.access.way;
-    else bypass_wanted = bypass_key_match;
-  end
-
-  // WINNING WAY
-  // The lower way wins when both the reduced row and the bypass row qualify.
-  logic candidate_kept;
-  logic take_bypass;
-  logic found;
-  logic [WAY_WIDTH-1:0] found_way;
-  order_entry_t found_row;
-  logic full_match;
-
-  assign candidate_kept = candidate.row_hit && !(bypass_valid && bypass_way == candidate.row_way);
-  assign take_bypass = bypass_wanted && (!candidate_kept || bypass_way < candidate.row_way);
-  assign found = candidate_kept || bypass_wanted;
-  assign found_way = take_bypass ? bypass_way : candidate.row_way;
-  assign found_row = take_bypass ? bypass_row : candidate.row;
-  assign full_match = found && found_row.account == apply_event.account
-      && found_row.instrument == apply_event.instrument;
-
-  // FREE WAY
-  logic [WAYS-1:0] way_valid;
-  logic [WAY_WIDTH-1:0] free_way;
-  logic set_full;
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      way_valid[way] = bypass_valid && bypass_way == WAY_WIDTH'(way)
-          ? bypass_row.valid : candidate.way_valid[way];
+    live_leaves   = order_entry.live.leaves;
+    live_notional = order_entry.live.open_notional;
+    if (same_entry && carries_terms) begin
+      live_leaves   = report_lane.quantity;
+      live_notional = report_products.live_notional;
+    end else if (same_entry && fill) begin
+      live_leaves = report_leaves;
+      if (report_takes_all) live_notional = '0;
     end
-    free_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (!way_valid[way]) free_way = WAY_WIDTH'(way);
+  end
+
+  // After a fill of the same entry the leaves are known but the notional is N - f x U.
+  always_comb begin
+    if (same_entry && fill) begin
+      quantity_up = report_takes_all ? quantity != '0
+          : {1'b0, quantity} + {1'b0, report_lane.quantity} > {1'b0, order_entry.live.leaves};
+    end else begin
+      quantity_up = quantity > live_leaves;
     end
+    notional_up = notional > live_notional;
   end
 
-  assign set_full = &way_valid;
-
-  // ORDER FLAGS
   always_comb begin
-    flags = '0;
-    flags.duplicate = is_new && found;
-    flags.set_full = is_new && set_full;
-    flags.unknown_order = (is_cancel || is_replace) && !full_match;
-    flags.cancel_pending = (is_cancel || is_replace) && full_match && found_row.cancel_pending;
-    flags.replace_pending = is_replace && full_match && found_row.replace_pending;
-  end
-
-  // INSERT IMAGE
-  order_entry_t insert_row;
-
-  always_comb begin
-    insert_row = '0;
-    insert_row.valid = 1'b1;
-    insert_row.session = apply_event.session[SESSION_INDEX_WIDTH-1:0];
-    insert_row.client_order_id = apply_event.client_order_id;
-    insert_row.account = apply_event.account;
-    insert_row.instrument = apply_event.instrument;
-    insert_row.side = apply_event.side == SIDE_SELL;
-    insert_row.live.price = apply_event.price;
-    insert_row.live.leaves = apply_event.quantity;
-    insert_row.live.unit_notional = order_products.unit_notional;
-    insert_row.live.open_notional = order_products.notional;
-  end
-
-  // ACCEPT IMAGE
-  always_comb begin
-    image_row = found_row;
-    image_way = found_way;
-    image_change = 1'b0;
-    visit_mark = 1'b0;
-    visit_done = 1'b0;
-    regs_read = 1'b0;
-
-    if (is_new) begin
-      image_row = insert_row;
-      image_way = free_way;
-      image_change = !found && !set_full;
-    end else if (is_cancel) begin
-      image_row.cancel_pending = 1'b1;
-      image_change = full_match && !found_row.cancel_pending;
-    end else if (is_replace) begin
-      image_row.replace_pending = 1'b1;
-      image_row.requested.leaves = apply_event.quantity;
-      image_row.requested.open_notional = order_products.notional;
-      image_change = full_match && !found_row.cancel_pending && !found_row.replace_pending;
-    end else if (is_report) begin
-      image_row = report_effect.entry;
-      image_change = report_hit && report_effect.change;
-    end else if (is_visit) begin
-      image_row.cancel_requested = 1'b1;
-      image_row.cancel_pending = 1'b1;
-      image_change = found;
-      visit_mark = found;
-      visit_done = !found;
-    end else if (is_access) begin
-      image_way = apply_event.access.way;
-      if (apply_event.access.write) begin
-        image_row = write_row;
-        image_change = 1'b1;
-      end else begin
-        regs_read = 1'b1;
+    order_reservation = '0;
+    order_reservation.sell = order_lane.side == SIDE_SELL;
+    if (order_new) begin
+      order_reservation.applies = 1'b1;
+      order_reservation.quantity_after = quantity;
+      order_reservation.quantity_increase = 1'b1;
+      order_reservation.notional_base = notional;
+      order_reservation.notional_increase = 1'b1;
+    end else if (order_named && order_hit && order_bits.place[order_way]) begin
+      order_reservation.sell = order_entry.side;
+      order_reservation.applies = !(same_entry && report_closes);
+      if (order_replace) begin
+        order_reservation.quantity_before = live_leaves;
+        order_reservation.quantity_after = quantity_up ? quantity : live_leaves;
+        order_reservation.quantity_increase = quantity_up;
+        order_reservation.notional_before = live_notional;
+        if (same_entry && fill && !report_takes_all) begin
+          order_reservation.notional_base = order_entry.live.open_notional;
+          order_reservation.notional_release = 1'b1;
+          order_reservation.notional_floored = 1'b1;
+          order_reservation.notional_floor = notional;
+        end else begin
+          order_reservation.notional_base = notional_up ? notional : live_notional;
+          order_reservation.notional_increase = notional_up;
+        end
       end
     end
   end
 
-  // REPORT MATCH
-  assign report_hit   = is_report && !malformed && full_match;
-  assign report_entry = found_row;
+  // REPORT POST-IMAGE AT ITS WAY
+  logic report_covers;
+  logic report_valid_after;
+  logic report_match_after;
+  logic report_place_after;
+  logic report_cancel_after;
+  logic report_replace_after;
 
-  // EXPOSURE VIEW
+  assign report_covers = report_ahead && (report_hit_reject || visit_mark_reject || access_event);
+
   always_comb begin
-    expo_hit = 1'b0;
-    expo_old_entry = '0;
-    expo_new_entry = '0;
-    if ((is_cancel || is_replace || is_report) && full_match && !(is_report && malformed)) begin
-      expo_hit = 1'b1;
-      expo_old_entry = found_row;
+    report_valid_after   = report_bits.valid[report_way];
+    report_match_after   = order_hit && order_way == report_way;
+    report_place_after   = order_bits.place[report_way];
+    report_cancel_after  = order_entry.cancel_pending;
+    report_replace_after = order_entry.replace_pending;
+    if (report_hit_reject) begin
+      report_valid_after   = !report_flags_l2.close;
+      report_cancel_after  = report_flags_l2.cancel_pending;
+      report_replace_after = report_flags_l2.replace_pending;
+    end else if (visit_mark_reject) begin
+      report_cancel_after = 1'b1;
+    end else if (access_write) begin
+      report_valid_after   = write_row.valid;
+      report_match_after   = write_row_match;
+      report_place_after   = write_row_place;
+      report_cancel_after  = write_row.cancel_pending;
+      report_replace_after = write_row.replace_pending;
     end
-    if (is_order || is_report) begin
-      expo_new_entry = image_change ? image_row : expo_old_entry;
+    report_match_after = report_match_after && report_valid_after;
+  end
+
+  // ORDER AFTER THE REPORT
+  logic [WAYS-1:0] valid_after;
+  logic hit_after;
+  logic [WAY_WIDTH-1:0] way_after;
+  logic place_after;
+  logic cancel_pending_after;
+  logic replace_pending_after;
+  logic [WAY_WIDTH-1:0] free_after;
+
+  always_comb begin
+    valid_after = order_bits.valid;
+    hit_after   = order_hit;
+    way_after   = order_way;
+    if (report_covers) begin
+      valid_after[report_way] = report_valid_after;
+      if (report_way == order_way || !order_hit) begin
+        hit_after = report_match_after;
+        way_after = report_way;
+      end
+    end
+    order_from_report = report_covers && way_after == report_way;
+    place_after = order_from_report ? report_place_after : order_bits.place[way_after];
+    cancel_pending_after = order_from_report ? report_cancel_after : order_entry.cancel_pending;
+    replace_pending_after = order_from_report ? report_replace_after : order_entry.replace_pending;
+
+    free_after = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (!valid_after[way]) free_after = WAY_WIDTH'(way);
     end
   end
+
+  // ORDER FLAGS
+  logic matched;
+
+  assign matched = hit_after && place_after;
+
+  always_comb begin
+    order_flags = '0;
+    order_flags.duplicate = order_new && hit_after;
+    order_flags.set_full = order_new && valid_after == '1;
+    order_flags.unknown_order = order_named && !matched;
+    order_flags.cancel_pending = order_named && matched && cancel_pending_after;
+    order_flags.replace_pending = order_replace && matched && replace_pending_after;
+  end
+
+  assign order_target = order_new ? free_after : way_after;
+  assign order_writes = order_new ? !hit_after && valid_after != '1 : order_named && matched;
+  assign order_holds  = order_named && hit_after;
 
 endmodule

@@ -1,34 +1,33 @@
-// Open-order ways with their write history, set reduction and write-back.
+// Open-order table: ways, write history, round loop stages and write-back.
 module erd_order_table
   import erd_pkg::*;
 #(
-    localparam int SLOT_WIDTH = $clog2(HISTORY_DEPTH)
+    localparam int LANES = 2,
+    localparam int OUTCOMES = 2
 ) (
     input logic clk,
     input logic rst_n,
 
-    // SCHEDULE AND LANES
-    input logic  [PHASE_WIDTH-1:0] ingress_all_phase_q,
-    input lane_t                   ingress_all_order_w2,
-    input lane_t                   ingress_all_order_w3,
-    input lane_t                   ingress_all_order_w4,
-    input lane_t                   ingress_all_report_w2,
-    input lane_t                   ingress_all_report_w3,
-    input lane_t                   ingress_all_report_w4,
+    // LANES
+    // Lane records are read only for keys, types, terms and access fields.
+    // verilator lint_off UNUSEDSIGNAL
+    input lane_t ingress_all_order_w2,
+    input lane_t ingress_all_order_w3,
+    input lane_t ingress_all_order_w4,
+    input lane_t ingress_all_report_w2,
+    input lane_t ingress_all_report_w3,
+    input lane_t ingress_all_report_w4,
+    // verilator lint_on UNUSEDSIGNAL
 
     // INIT
     input logic                      regs_all_init_active_q,
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
 
-    input order_products_t mul_all_order_products_w4,
+    input order_products_t  mul_all_order_products_w4,
+    input report_products_t mul_all_report_products_w4,
 
-    // APPLY SUB-SLOT
-    input logic  eval_all_apply_valid_a0,
-    input logic  eval_all_apply_report_a0,
-    input lane_t eval_all_apply_event_a0,
-    input logic  eval_all_apply_valid_a1,
-    input logic  eval_all_apply_report_a1,
-    input logic  eval_all_apply_accept_a1,
+    // DECISION
+    input logic eval_otable_accept_l4,
 
     // KILL
     input logic                kill_all_global_q,
@@ -40,60 +39,54 @@ module erd_order_table
     input logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,
     // verilator lint_on UNUSEDSIGNAL
 
-    // REPORT PROCESSOR
-    input  report_effect_t report_otable_effect_a0,
-    output logic           otable_report_hit_a0,
-    output order_entry_t   otable_report_entry_a0,
+    // DECIDE
+    output order_flags_t otable_eval_flags_l3,
 
     // EXPOSURE
-    output logic         otable_expo_hit_a0,
-    output order_entry_t otable_expo_old_entry_a0,
-    output order_entry_t otable_expo_new_entry_a0,
-
-    output order_flags_t otable_eval_flags_a1,
+    output reservation_t otable_expo_order_reservation_l2,
+    output reservation_t otable_expo_report_reject_l2,
+    output reservation_t otable_expo_report_accept_l2,
+    output logic         otable_expo_same_entry_l2,
+    output release_t     otable_expo_release_l2,
 
     // WALKER
-    output logic         otable_kill_visit_done_a1,
-    output logic         otable_kill_visit_mark_a1,
-    output order_entry_t otable_kill_visit_entry_a1,
-    output logic         otable_kill_rewalk_a1,
+    output logic         otable_kill_visit_valid_l5,
+    output logic         otable_kill_visit_mark_l5,
+    output order_entry_t otable_kill_visit_entry_l5,
+    output logic         otable_kill_rewalk_l5,
 
     // AUDIT
-    output logic otable_audit_report_hit_a1,
-    output logic otable_audit_overfill_a1,
+    output logic otable_audit_report_hit_l5,
+    output logic otable_audit_overfill_l5,
 
     // REGISTER READS
-    output logic                         otable_regs_read_valid_a1,
-    output logic [ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1
+    output logic                         otable_regs_read_valid_l5,
+    output logic [ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_l5
 );
 
-  // PHASES
-  logic phase_order_read;
-  logic phase_report_read;
-  logic phase_order_write;
-  logic phase_report_write;
+  localparam int LANE_ORDER = 0;
+  localparam int LANE_REPORT = 1;
 
-  assign phase_order_read   = ingress_all_phase_q == PHASE_ORDER_READ;
-  assign phase_report_read  = ingress_all_phase_q == PHASE_REPORT_READ;
-  assign phase_order_write  = ingress_all_phase_q == PHASE_ORDER_WRITE;
-  assign phase_report_write = ingress_all_phase_q == PHASE_REPORT_WRITE;
+  // PHASE
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PHASE_WIDTH-1:0] phase_count;  // the one-hot copy is used
+  // verilator lint_on UNUSEDSIGNAL
+  logic [     PHASES-1:0] phase;
+
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase_q        (phase_count),
+      .phase_one_hot_q(phase)
+  );
 
   // LANE HELPERS
   // Each helper reads only the fields it names.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic order_uses_table(lane_t lane);
-    return lane.kind == EVENT_ORDER;
-  endfunction
-
-  function automatic logic report_uses_table(lane_t lane);
+  function automatic logic uses_table(lane_t lane, logic report_lane);
+    if (!report_lane) return lane.kind == EVENT_ORDER;
     return lane.kind == EVENT_REPORT || lane.kind == EVENT_VISIT
         || (lane.kind == EVENT_ACCESS && lane.access.table_id == TABLE_OPEN_ORDER);
-  endfunction
-
-  // Same rule as the apply scheduler: earlier arrival first, the report lane on a tie.
-  function automatic logic report_goes_first(lane_t order_lane, lane_t report_lane);
-    return report_lane.kind != EVENT_NONE
-        && (order_lane.kind == EVENT_NONE || report_lane.arrival_phase <= order_lane.arrival_phase);
   endfunction
 
   function automatic logic [OPEN_SET_WIDTH-1:0] lane_set(lane_t lane);
@@ -104,55 +97,48 @@ module erd_order_table
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // SET INDICES
-  logic [OPEN_SET_WIDTH-1:0] order_set_w3_q;
-  logic [OPEN_SET_WIDTH-1:0] report_set_w3_q;
-  logic [OPEN_SET_WIDTH-1:0] order_set_w4_q;
-  logic [OPEN_SET_WIDTH-1:0] report_set_w4_q;
+  lane_t [LANES-1:0] lane_w2;
+  lane_t [LANES-1:0] lane_w3;
+  lane_t [LANES-1:0] lane_w4;
+  logic [LANES-1:0][OPEN_SET_WIDTH-1:0] set_w2;
+  logic [LANES-1:0][OPEN_SET_WIDTH-1:0] set_w3;
+  logic [LANES-1:0][OPEN_SET_WIDTH-1:0] set_w4;
+  logic [LANES-1:0] uses_w2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_set_w3_q  <= '0;
-      report_set_w3_q <= '0;
-      order_set_w4_q  <= '0;
-      report_set_w4_q <= '0;
-    end else if (phase_report_write) begin
-      order_set_w3_q  <= lane_set(ingress_all_order_w2);
-      report_set_w3_q <= lane_set(ingress_all_report_w2);
-      order_set_w4_q  <= order_set_w3_q;
-      report_set_w4_q <= report_set_w3_q;
+  assign lane_w2 = {ingress_all_report_w2, ingress_all_order_w2};
+  assign lane_w3 = {ingress_all_report_w3, ingress_all_order_w3};
+  assign lane_w4 = {ingress_all_report_w4, ingress_all_order_w4};
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      set_w2[lane]  = lane_set(lane_w2[lane]);
+      set_w3[lane]  = lane_set(lane_w3[lane]);
+      set_w4[lane]  = lane_set(lane_w4[lane]);
+      uses_w2[lane] = uses_table(lane_w2[lane], 1'(lane));
     end
   end
 
-  // SUB-SLOT OWNERS
-  logic report_first_w3;
-  logic report_first_w4;
-  logic order_uses_w3;
-  logic report_uses_w3;
-  logic report_second_w3;
+  // IMAGES OF THE LAST ROUND, written back at phases 2 and 3
+  order_entry_t order_accept_q;
+  logic order_reject_cancel_q;
+  logic order_reject_replace_q;
+  requested_terms_t order_reject_requested_q;
+  logic [WAY_WIDTH-1:0] order_way_q;
+  logic [OPEN_SET_WIDTH-1:0] order_set_q;
+  order_entry_t [OUTCOMES-1:0] report_image_q;
+  logic [OUTCOMES-1:0][WAY_WIDTH-1:0] report_way_q;
+  logic [OPEN_SET_WIDTH-1:0] report_set_q;
+  logic order_write_q;
+  logic report_write_q;
+  logic report_outcome_q;
+  order_entry_t order_reject_image;
 
-  assign report_first_w3 = report_goes_first(ingress_all_order_w3, ingress_all_report_w3);
-  assign report_first_w4 = report_goes_first(ingress_all_order_w4, ingress_all_report_w4);
-  assign order_uses_w3 = order_uses_table(ingress_all_order_w3);
-  assign report_uses_w3 = report_uses_table(ingress_all_report_w3);
-  assign report_second_w3 = report_uses_w3 && !report_first_w3;
-
-  // RECORD VIEWS
-  // Each view is read only for the fields its step needs.
-  // verilator lint_off UNUSEDSIGNAL
-  order_image_t order_write;  // order-lane write of the previous window
-  order_image_t image_a1;  // image of the sub-slot in its a1 cycle
-  lane_t reduce_lane;  // event being reduced
-  order_image_t reduce_final;  // applied image of the sub-slot before
-  order_image_t reduce_flight;  // report-lane image still in a1
-  order_image_t bypass_image;  // a0 bypass
-  // verilator lint_on UNUSEDSIGNAL
-
-  // IMAGES OF THE TWO SUB-SLOTS
-  // Loaded with the accept image at the end of a0, marked valid at the end of a1 once applied.
-  order_image_t image_a_q;
-  order_image_t image_b_q;
-  order_image_t write_q;
+  always_comb begin
+    order_reject_image = order_accept_q;
+    order_reject_image.cancel_pending = order_reject_cancel_q;
+    order_reject_image.replace_pending = order_reject_replace_q;
+    order_reject_image.requested = order_reject_requested_q;
+  end
 
   // WAY BANKS
   logic [WAYS-1:0] bank_enable;
@@ -160,10 +146,7 @@ module erd_order_table
   logic [OPEN_SET_WIDTH-1:0] bank_address;
   order_entry_t bank_write_row;
   order_entry_t [WAYS-1:0] bank_read_row;
-  logic order_write_valid;
-  logic report_write_valid;
-  logic write_superseded;
-  logic init_write;
+  logic init_in_range;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_bank
     erd_sram_sp #(
@@ -179,310 +162,584 @@ module erd_order_table
     );
   end
 
-  // Init rows at or above the table depth are skipped.
-  assign init_write = regs_all_init_active_q && regs_all_init_row_q < INIT_ROW_WIDTH'(OPEN_SETS);
+  assign init_in_range = {1'b0, regs_all_init_row_q} < (INIT_ROW_WIDTH + 1)'(OPEN_SETS);
 
-  // The sub-slot B image of the previous window stays in place for the order-lane write.
-  assign order_write = write_q.valid && !write_q.report_lane ? write_q : image_b_q;
-  assign order_write_valid = phase_order_write && order_write.valid && !order_write.report_lane;
-  assign report_write_valid = phase_report_write && write_q.valid && write_q.report_lane;
-
+  // SLOT MUX
+  // Reads at phases 0 and 1 for round W+2, writes of the last round at phases 2 and 3.
   always_comb begin
     bank_enable = '0;
     bank_write = 1'b0;
     bank_address = '0;
     bank_write_row = '0;
-    if (init_write) begin
-      bank_enable  = '1;
+    if (regs_all_init_active_q) begin
+      bank_enable  = {WAYS{init_in_range}};
       bank_write   = 1'b1;
       bank_address = regs_all_init_row_q[OPEN_SET_WIDTH-1:0];
-    end else if (phase_order_read) begin
-      bank_enable  = {WAYS{order_uses_w3}};
-      bank_address = order_set_w3_q;
-    end else if (phase_report_read) begin
-      bank_enable  = {WAYS{report_uses_w3}};
-      bank_address = report_set_w3_q;
-    end else if (order_write_valid || report_write_valid) begin
+    end else if (phase[0] || phase[1]) begin
+      bank_enable  = {WAYS{uses_w2[phase[1]]}};
+      bank_address = set_w2[phase[1]];
+    end else if (phase[2]) begin
+      bank_enable[order_way_q] = order_write_q;
       bank_write = 1'b1;
-      bank_address = phase_order_write ? order_write.set : write_q.set;
-      bank_write_row = phase_order_write ? order_write.row : write_q.row;
-      for (int way = 0; way < WAYS; way++) begin
-        bank_enable[way] = !write_superseded
-            && (phase_order_write ? order_write.way : write_q.way) == WAY_WIDTH'(way);
-      end
+      bank_address = order_set_q;
+      bank_write_row = order_accept_q;
+    end else begin
+      bank_enable[report_way_q[report_outcome_q]] = report_write_q;
+      bank_write = 1'b1;
+      bank_address = report_set_q;
+      bank_write_row = report_image_q[report_outcome_q];
     end
   end
 
-  // SET CAPTURE
-  // Order-lane rows are on the bank outputs for one cycle only. Report-lane rows are captured
-  // only for sub-slot B, because the next order-lane read replaces them before B reduces.
-  order_entry_t [WAYS-1:0] set_rows_q;
-  logic set_rows_load;
-
-  assign set_rows_load = (phase_report_read && order_uses_w3)
-      || (phase_report_write && report_second_w3);
+  // SET CAPTURE, round W+2
+  // Read data is valid two cycles after its request, so each lane's ways are taken at phase 2 or 3.
+  order_entry_t [LANES-1:0][WAYS-1:0] set_rows_q;
 
   always_ff @(posedge clk) begin
-    if (set_rows_load) set_rows_q <= bank_read_row;
+    if (phase[2] && uses_w2[LANE_ORDER]) set_rows_q[LANE_ORDER] <= bank_read_row;
+    if (phase[3] && uses_w2[LANE_REPORT]) set_rows_q[LANE_REPORT] <= bank_read_row;
   end
 
   // WRITE HISTORY
-  logic history_push;
-  logic [SLOT_WIDTH:0] history_push_slot;
-  logic [OPEN_SET_WIDTH-1:0] history_lookup_set;
-  logic [WAYS-1:0] history_hit;
-  logic [WAYS-1:0][ORDER_ENTRY_WIDTH-1:0] history_row;
-  logic [SLOT_WIDTH:0] history_query_slot;
-
-  assign image_a1 = ingress_all_phase_q[1] ? image_b_q : image_a_q;
-  assign history_push = eval_all_apply_valid_a1 && image_a1.change
-      && (eval_all_apply_report_a1 || eval_all_apply_accept_a1);
-
-  // Lookups start at phase 1 for the sub-slot A reduction and at phase 3 for sub-slot B.
-  assign history_lookup_set = ingress_all_phase_q[1]
-      ? (report_first_w3 ? order_set_w3_q : report_set_w3_q)
-      : (report_first_w3 ? report_set_w3_q : order_set_w3_q);
-
-  assign history_query_slot = phase_order_write ? order_write.slot : write_q.slot;
+  logic [LANES-1:0] push_valid;
+  logic [LANES-1:0][OPEN_SET_WIDTH-1:0] push_set;
+  logic [LANES-1:0][WAY_WIDTH-1:0] push_way;
+  logic [LANES-1:0][ORDER_ENTRY_WIDTH-1:0] push_row;
+  logic [LANES-1:0][WAYS-1:0] history_hit;
+  logic [LANES-1:0][WAYS-1:0][ORDER_ENTRY_WIDTH-1:0] history_row;
 
   erd_fwd_history #(
       .INDEX_WIDTH(OPEN_SET_WIDTH),
       .ROW_WIDTH  (ORDER_ENTRY_WIDTH),
       .WAYS_USED  (WAYS),
-      .DEPTH      (HISTORY_DEPTH)
+      .DEPTH      (HISTORY_DEPTH),
+      .PORTS      (LANES)
   ) u_history (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid      (history_push),
-      .push_index      (image_a1.set),
-      .push_way        (image_a1.way),
-      .push_row        (image_a1.row),
-      .push_slot       (history_push_slot),
-      .lookup_index    (history_lookup_set),
-      .lookup_hit      (history_hit),
-      .lookup_row      (history_row),
-      .query_slot      (history_query_slot),
-      .query_superseded(write_superseded)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_valid),
+      .push_index  (push_set),
+      .push_way    (push_way),
+      .push_row    (push_row),
+      .lookup_index(set_w3),
+      .lookup_hit  (history_hit),
+      .lookup_row  (history_row)
   );
 
-  // KILL SCOPE
-  // Four lookups, shared by the reductions (phases 1 and 3) and the a0 bypass row (phases 0 and 2).
-  order_entry_t [WAYS-1:0] kill_probe_row;
-  logic [WAYS-1:0] kill_probe_hit;
+  // L0 VIEWS OF THE ROUND IN FLIGHT
+  way_bits_t [LANES-1:0] view_bits_q;
+  logic [LANES-1:0] first_hit_q;
+  logic [LANES-1:0][WAY_WIDTH-1:0] first_way_q;
+  order_entry_t [LANES-1:0] first_entry_q;
+  logic second_hit_q;
+  logic [WAY_WIDTH-1:0] second_way_q;
+  order_entry_t second_entry_q;
+  logic [WAY_WIDTH-1:0] free_way_q;
+
+  // REDUCE, phase 1 of round W+3
+  // The visit choice leaves out the ways that round W+3 may still cover with an image, so its two
+  // candidates are never both hidden by the bypass.
+  logic order_new_w4;
+  logic order_named_w4;
+  logic report_hit_w4;
+  logic access_w4;
+  logic [WAYS-1:0] round_ways;
+  logic [WAYS-1:0] excluded;
+  order_entry_t [LANES-1:0][WAYS-1:0] merged_rows;
+  way_bits_t [LANES-1:0] reduce_bits;
+  order_entry_t [LANES-1:0] reduce_first_entry;
+  logic [LANES-1:0][WAY_WIDTH-1:0] reduce_first_way;
+  order_entry_t [LANES-1:0] reduce_second_entry;
+  logic [LANES-1:0][WAY_WIDTH-1:0] reduce_second_way;
+
+  assign order_new_w4 = ingress_all_order_w4.kind == EVENT_ORDER
+      && ingress_all_order_w4.event_type == ORDER_NEW;
+  assign order_named_w4 = ingress_all_order_w4.kind == EVENT_ORDER
+      && (ingress_all_order_w4.event_type == ORDER_CANCEL
+          || ingress_all_order_w4.event_type == ORDER_REPLACE);
+  assign report_hit_w4 = ingress_all_report_w4.kind == EVENT_REPORT
+      && !ingress_all_report_w4.framing_error && !ingress_all_report_w4.bad_field
+      && first_hit_q[LANE_REPORT] && view_bits_q[LANE_REPORT].place[first_way_q[LANE_REPORT]];
+  assign access_w4 = ingress_all_report_w4.kind == EVENT_ACCESS
+      && ingress_all_report_w4.access.table_id == TABLE_OPEN_ORDER;
 
   always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      kill_probe_hit[way] = kill_all_global_q || kill_all_session_q[kill_probe_row[way].session]
-          || (kill_probe_row[way].account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
-              && kill_all_account_q[kill_probe_row[way].account[ACCOUNT_INDEX_WIDTH-1:0]]);
+    round_ways = '0;
+    excluded   = '0;
+    if (order_new_w4) round_ways[free_way_q] = 1'b1;
+    if (order_named_w4 && first_hit_q[LANE_ORDER]) round_ways[first_way_q[LANE_ORDER]] = 1'b1;
+    if (set_w4[LANE_ORDER] == set_w3[LANE_REPORT]) excluded = round_ways;
+    if ((report_hit_w4 || access_w4) && set_w4[LANE_REPORT] == set_w3[LANE_REPORT]) begin
+      excluded[first_way_q[LANE_REPORT]] = 1'b1;
     end
   end
 
-  // SET REDUCTION
-  // Store-to-load forwarding as in High-Performance Superscalar CPU: Microarchitecture Analysis and
-  // Design, section 8.3: each way takes the youngest older write not yet in the array.
-  // A report-lane event still in a1 is included because its image is final. An order in a1 is left
-  // to the a0 bypass, which is enough because an order never clears a key match. It can clear a mark
-  // candidate (a client cancel sets cancel pending), so a visit reduction takes an accepted order's
-  // image from its a1 decision.
-  logic reduce_b;
-  logic reduce_report;
-  logic [OPEN_SET_WIDTH-1:0] reduce_set;
-  logic reduce_final_valid;
-  logic reduce_flight_valid;
-  order_entry_t [WAYS-1:0] reduce_array_row;
-  order_entry_t [WAYS-1:0] reduce_row;
-  logic [WAYS-1:0] reduce_key_match;
-  logic [WAYS-1:0] reduce_markable;
-  order_candidate_t reduce_candidate;
-  order_candidate_t candidate_q;
-
-  assign reduce_b = phase_report_read;
-  assign reduce_report = reduce_b ? !report_first_w4 : report_first_w3;
-  assign reduce_lane = reduce_b
-      ? (report_first_w4 ? ingress_all_order_w4 : ingress_all_report_w4)
-      : (report_first_w3 ? ingress_all_report_w3 : ingress_all_order_w3);
-  assign reduce_set = reduce_b
-      ? (reduce_report ? report_set_w4_q : order_set_w4_q)
-      : (reduce_report ? report_set_w3_q : order_set_w3_q);
-  assign reduce_final = reduce_b ? image_b_q : image_a_q;
-  assign reduce_flight = reduce_b ? image_a_q : image_b_q;
-  assign reduce_final_valid = reduce_final.valid && reduce_final.set == reduce_set;
-  assign reduce_flight_valid = reduce_flight.change && reduce_flight.set == reduce_set
-      && (reduce_flight.report_lane || (reduce_lane.kind == EVENT_VISIT
-      && eval_all_apply_valid_a1 && !eval_all_apply_report_a1 && eval_all_apply_accept_a1));
-  assign reduce_array_row = !reduce_b && reduce_report ? bank_read_row : set_rows_q;
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      if (reduce_flight_valid && reduce_flight.way == WAY_WIDTH'(way)) begin
-        reduce_row[way] = reduce_flight.row;
-      end else if (reduce_final_valid && reduce_final.way == WAY_WIDTH'(way)) begin
-        reduce_row[way] = reduce_final.row;
-      end else if (history_hit[way]) begin
-        reduce_row[way] = history_row[way];
-      end else begin
-        reduce_row[way] = reduce_array_row[way];
-      end
-      reduce_key_match[way] = reduce_row[way].valid
-          && reduce_row[way].session == reduce_lane.session[SESSION_INDEX_WIDTH-1:0]
-          && reduce_lane.session[SESSION_FIELD_WIDTH-1:SESSION_INDEX_WIDTH] == '0
-          && reduce_row[way].client_order_id == reduce_lane.client_order_id;
-      reduce_markable[way] = reduce_row[way].valid && !reduce_row[way].cancel_requested
-          && !reduce_row[way].cancel_pending
-          && kill_probe_hit[way];
-    end
-  end
-
-  always_comb begin
-    logic [WAYS-1:0] wanted;
-
-    if (reduce_lane.kind == EVENT_VISIT) wanted = reduce_markable;
-    else if (reduce_lane.kind == EVENT_ACCESS) wanted = WAYS'(1) << reduce_lane.access.way;
-    else wanted = reduce_key_match;
-
-    reduce_candidate = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (wanted[way]) begin
-        reduce_candidate.row_hit = 1'b1;
-        reduce_candidate.row_way = WAY_WIDTH'(way);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_reduce
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
+        merged_rows[lane][way] = history_hit[lane][way] ? history_row[lane][way]
+                                                        : set_rows_q[lane][way];
       end
     end
-    reduce_candidate.row = reduce_row[reduce_candidate.row_way];
-    for (int way = 0; way < WAYS; way++) begin
-      reduce_candidate.way_valid[way] = reduce_row[way].valid;
+
+    erd_order_reduce u_reduce (
+        .session        (lane_w3[lane].session),
+        .client_order_id(lane_w3[lane].client_order_id),
+        .account        (lane_w3[lane].account),
+        .instrument     (lane_w3[lane].instrument),
+        .visit          (lane == LANE_REPORT && lane_w3[lane].kind == EVENT_VISIT),
+        .access         (lane == LANE_REPORT && lane_w3[lane].kind == EVENT_ACCESS),
+        .access_way     (lane_w3[lane].access.way),
+        .rows           (merged_rows[lane]),
+        .excluded       (lane == LANE_REPORT ? excluded : '0),
+        .kill_global    (kill_all_global_q),
+        .kill_session   (kill_all_session_q),
+        .kill_account   (kill_all_account_q),
+        .bits           (reduce_bits[lane]),
+        .first_entry    (reduce_first_entry[lane]),
+        .first_way      (reduce_first_way[lane]),
+        .second_entry   (reduce_second_entry[lane]),
+        .second_way     (reduce_second_way[lane])
+    );
+  end
+
+  way_bits_t [LANES-1:0] early_bits_q;
+  order_entry_t [LANES-1:0] early_first_entry_q;
+  logic [LANES-1:0][WAY_WIDTH-1:0] early_first_way_q;
+  order_entry_t early_second_entry_q;
+  logic [WAY_WIDTH-1:0] early_second_way_q;
+
+  always_ff @(posedge clk) begin
+    if (phase[1]) begin
+      early_bits_q         <= reduce_bits;
+      early_first_entry_q  <= reduce_first_entry;
+      early_first_way_q    <= reduce_first_way;
+      early_second_entry_q <= reduce_second_entry[LANE_REPORT];
+      early_second_way_q   <= reduce_second_way[LANE_REPORT];
     end
-    reduce_candidate.set = reduce_set;
-    reduce_candidate.report_lane = reduce_report;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) candidate_q <= '0;
-    else if (phase_report_read || phase_report_write) candidate_q <= reduce_candidate;
+  // RESOLVE, L0
+  // The decision of round W+3 arrives in this cycle and picks its final images.
+  image_bits_t [OUTCOMES-1:0][LANES-1:0] order_bypass_q;
+  image_bits_t [OUTCOMES-1:0][LANES-1:0] report_bypass_q;
+  logic order_later_q;
+  logic decision;
+  order_entry_t [1:0] image_entry;
+  way_bits_t [LANES-1:0] resolve_bits;
+  logic [LANES-1:0] resolve_first_hit;
+  logic [LANES-1:0][WAY_WIDTH-1:0] resolve_first_way;
+  order_entry_t [LANES-1:0] resolve_first_entry;
+  logic [LANES-1:0] resolve_second_hit;
+  logic [LANES-1:0][WAY_WIDTH-1:0] resolve_second_way;
+  order_entry_t [LANES-1:0] resolve_second_entry;
+  logic [LANES-1:0][WAY_WIDTH-1:0] resolve_free_way;
+
+  assign decision = eval_otable_accept_l4;
+  assign image_entry[0] = decision ? order_accept_q : order_reject_image;
+  assign image_entry[1] = report_image_q[decision];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_resolve
+    erd_order_resolve u_resolve (
+        .visit             (lane == LANE_REPORT && lane_w4[lane].kind == EVENT_VISIT),
+        .access            (lane == LANE_REPORT && lane_w4[lane].kind == EVENT_ACCESS),
+        .access_way        (lane_w4[lane].access.way),
+        .early_bits        (early_bits_q[lane]),
+        .early_first_entry (early_first_entry_q[lane]),
+        .early_first_way   (early_first_way_q[lane]),
+        .early_second_entry(early_second_entry_q),
+        .early_second_way  (early_second_way_q),
+        .image_bits        ({report_bypass_q[decision][lane], order_bypass_q[decision][lane]}),
+        .image_entry       (image_entry),
+        .image_order_later (order_later_q),
+        .bits              (resolve_bits[lane]),
+        .first_hit         (resolve_first_hit[lane]),
+        .first_way         (resolve_first_way[lane]),
+        .first_entry       (resolve_first_entry[lane]),
+        .second_hit        (resolve_second_hit[lane]),
+        .second_way        (resolve_second_way[lane]),
+        .second_entry      (resolve_second_entry[lane]),
+        .free_way          (resolve_free_way[lane])
+    );
   end
 
-  // A0 BYPASS
-  // Sub-slot A takes the B image of the previous window, sub-slot B the A image of its own.
-  logic bypass_valid;
-
-  assign bypass_image = ingress_all_phase_q[1] ? image_a_q : image_b_q;
-  assign bypass_valid = bypass_image.valid && bypass_image.set == candidate_q.set;
-
-  always_comb begin
-    kill_probe_row = reduce_row;
-    if (phase_order_read || phase_order_write) kill_probe_row[0] = bypass_image.row;
+  always_ff @(posedge clk) begin
+    if (phase[0]) begin
+      view_bits_q    <= resolve_bits;
+      first_hit_q    <= resolve_first_hit;
+      first_way_q    <= resolve_first_way;
+      first_entry_q  <= resolve_first_entry;
+      second_hit_q   <= resolve_second_hit[LANE_REPORT];
+      second_way_q   <= resolve_second_way[LANE_REPORT];
+      second_entry_q <= resolve_second_entry[LANE_REPORT];
+      free_way_q     <= resolve_free_way[LANE_ORDER];
+    end
   end
 
-  // APPLY
-  order_flags_t apply_flags;
-  order_entry_t apply_row;
-  logic [WAY_WIDTH-1:0] apply_way;
-  logic apply_change;
-  logic apply_visit_mark;
-  logic apply_visit_done;
-  logic apply_regs_read;
-  logic apply_report_hit;
+  // ROUND ORDER AND SHARING, L1 to L3
+  logic report_first;
+  logic shared_set;
+  logic order_killed;
+  order_entry_t write_row;
+  logic write_row_match;
+  logic write_row_place;
+
+  assign report_first = report_goes_first(
+      ingress_all_order_w4.kind,
+      ingress_all_order_w4.arrival_phase,
+      ingress_all_report_w4.kind,
+      ingress_all_report_w4.arrival_phase
+  );
+  assign shared_set = set_w4[LANE_ORDER] == set_w4[LANE_REPORT];
+  assign order_killed = kill_all_global_q
+      || (ingress_all_order_w4.session < SESSION_FIELD_WIDTH'(SESSIONS)
+          && kill_all_session_q[ingress_all_order_w4.session[SESSION_INDEX_WIDTH-1:0]])
+      || (ingress_all_order_w4.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
+          && kill_all_account_q[ingress_all_order_w4.account[ACCOUNT_INDEX_WIDTH-1:0]]);
+  assign write_row = regs_state_write_row_q[ORDER_ENTRY_WIDTH-1:0];
+  assign write_row_match = write_row.valid
+      && ingress_all_order_w4.session < SESSION_FIELD_WIDTH'(SESSIONS)
+      && write_row.session == ingress_all_order_w4.session[SESSION_INDEX_WIDTH-1:0]
+      && write_row.client_order_id == ingress_all_order_w4.client_order_id;
+  assign write_row_place = write_row.account == ingress_all_order_w4.account
+      && write_row.instrument == ingress_all_order_w4.instrument;
+
+  // CROSS-LANE, L1 and L2
+  logic report_hit_reject;
+  logic report_hit_accept;
+  logic insert_accept;
+  logic cancel_accept;
+  logic replace_accept;
+  logic visit_mark_reject;
+  logic visit_mark_accept;
+  logic [WAY_WIDTH-1:0] visit_way_accept;
+  logic visit_second_accept;
+  logic visit_insert_accept;
+  logic access_order_accept;
+  logic same_entry;
+  reservation_t order_reservation;
+  report_flags_t report_flags_reject;
+  report_flags_t report_flags_accept;
+  order_flags_t order_flags;
+  logic order_writes;
+  logic order_holds;
+  logic [WAY_WIDTH-1:0] order_target;
+  logic order_from_report;
 
   erd_order_apply u_apply (
-      .apply_valid   (eval_all_apply_valid_a0),
-      .apply_report  (eval_all_apply_report_a0),
-      .apply_event   (eval_all_apply_event_a0),
-      .candidate     (candidate_q),
-      .bypass_valid  (bypass_valid),
-      .bypass_way    (bypass_image.way),
-      .bypass_row    (bypass_image.row),
-      .bypass_killed (kill_probe_hit[0]),
-      .order_products(mul_all_order_products_w4),
-      .report_effect (report_otable_effect_a0),
-      .write_row     (regs_state_write_row_q[ORDER_ENTRY_WIDTH-1:0]),
-      .report_hit    (apply_report_hit),
-      .report_entry  (otable_report_entry_a0),
-      .expo_hit      (otable_expo_hit_a0),
-      .expo_old_entry(otable_expo_old_entry_a0),
-      .expo_new_entry(otable_expo_new_entry_a0),
-      .flags         (apply_flags),
-      .image_row     (apply_row),
-      .image_way     (apply_way),
-      .image_change  (apply_change),
-      .visit_mark    (apply_visit_mark),
-      .visit_done    (apply_visit_done),
-      .regs_read     (apply_regs_read)
+      .order_lane         (ingress_all_order_w4),
+      .report_lane        (ingress_all_report_w4),
+      .order_products     (mul_all_order_products_w4),
+      .report_products    (mul_all_report_products_w4),
+      .report_first       (report_first),
+      .shared_set         (shared_set),
+      .order_bits         (view_bits_q[LANE_ORDER]),
+      .order_hit          (first_hit_q[LANE_ORDER]),
+      .order_way          (first_way_q[LANE_ORDER]),
+      .order_entry        (first_entry_q[LANE_ORDER]),
+      .order_free_way     (free_way_q),
+      .report_bits        (view_bits_q[LANE_REPORT]),
+      .report_hit         (first_hit_q[LANE_REPORT]),
+      .report_way         (first_way_q[LANE_REPORT]),
+      .report_second_hit  (second_hit_q),
+      .report_second_way  (second_way_q),
+      .order_killed       (order_killed),
+      .report_hit_reject  (report_hit_reject),
+      .report_hit_accept  (report_hit_accept),
+      .insert_accept      (insert_accept),
+      .cancel_accept      (cancel_accept),
+      .replace_accept     (replace_accept),
+      .visit_mark_reject  (visit_mark_reject),
+      .visit_mark_accept  (visit_mark_accept),
+      .visit_way_accept   (visit_way_accept),
+      .visit_second_accept(visit_second_accept),
+      .visit_insert_accept(visit_insert_accept),
+      .access_order_accept(access_order_accept),
+      .same_entry         (same_entry),
+      .order_reservation  (order_reservation),
+      .report_flags_l2    (report_flags_reject),
+      .write_row          (write_row),
+      .write_row_match    (write_row_match),
+      .write_row_place    (write_row_place),
+      .order_flags        (order_flags),
+      .order_writes       (order_writes),
+      .order_holds        (order_holds),
+      .order_target       (order_target),
+      .order_from_report  (order_from_report)
   );
 
-  assign otable_report_hit_a0 = apply_report_hit;
+  // REPORT EFFECTS
+  live_terms_t report_live;
+  logic report_live_release;
+  logic [NOTIONAL_WIDTH-1:0] report_live_notional;
 
-  // A1 OUTPUTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      otable_eval_flags_a1       <= '0;
-      otable_kill_visit_mark_a1  <= 1'b0;
-      otable_kill_visit_done_a1  <= 1'b0;
-      otable_kill_rewalk_a1      <= 1'b0;
-      otable_audit_report_hit_a1 <= 1'b0;
-      otable_audit_overfill_a1   <= 1'b0;
-      otable_regs_read_valid_a1  <= 1'b0;
-    end else begin
-      otable_eval_flags_a1 <= eval_all_apply_valid_a0 ? apply_flags : '0;
-      otable_kill_visit_mark_a1 <= eval_all_apply_valid_a0 && apply_visit_mark;
-      otable_kill_visit_done_a1 <= eval_all_apply_valid_a0 && apply_visit_done;
-      otable_kill_rewalk_a1      <= eval_all_apply_valid_a0 && apply_report_hit
-          && report_otable_effect_a0.rewalk;
-      otable_audit_report_hit_a1 <= eval_all_apply_valid_a0 && apply_report_hit;
-      otable_audit_overfill_a1   <= eval_all_apply_valid_a0 && apply_report_hit
-          && report_otable_effect_a0.overfill;
-      otable_regs_read_valid_a1 <= eval_all_apply_valid_a0 && apply_regs_read;
+  erd_report_proc u_report_proc (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .phase                     (phase),
+      .ingress_all_report_w3     (ingress_all_report_w3),
+      .ingress_all_report_w4     (ingress_all_report_w4),
+      .ingress_all_order_w4      (ingress_all_order_w4),
+      .mul_all_report_products_w4(mul_all_report_products_w4),
+      .mul_all_order_products_w4 (mul_all_order_products_w4),
+      .entry_l1                  (first_entry_q[LANE_REPORT]),
+      .hit_reject_l1             (report_hit_reject),
+      .hit_accept_l1             (report_hit_accept),
+      .insert_accept_l1          (insert_accept),
+      .cancel_accept_l1          (cancel_accept),
+      .replace_accept_l1         (replace_accept),
+      .flags_reject_l2           (report_flags_reject),
+      .flags_accept_l2           (report_flags_accept),
+      .live_l2                   (report_live),
+      .live_release_l2           (report_live_release),
+      .reservation_reject_l2     (otable_expo_report_reject_l2),
+      .reservation_accept_l2     (otable_expo_report_accept_l2),
+      .release_l2                (otable_expo_release_l2),
+      .live_notional_l3          (report_live_notional)
+  );
+
+  always_ff @(posedge clk) begin
+    if (phase[1]) begin
+      otable_expo_order_reservation_l2 <= order_reservation;
+      otable_expo_same_entry_l2        <= same_entry;
     end
   end
 
-  assign otable_kill_visit_entry_a1 = image_a1.row;
-  assign otable_regs_read_row_a1 = image_a1.row;
+  // ORDER FLAGS AND TARGET, L2
+  logic order_writes_q;
+  logic order_holds_q;
+  logic [WAY_WIDTH-1:0] order_target_q;
+  logic order_from_report_q;
 
-  // SUB-SLOT IMAGES
-  // Checkpointed recovery as in High-Performance Superscalar CPU: Microarchitecture Analysis and
-  // Design, section 4.6: the accept image is built speculatively, and a reject leaves it invalid,
-  // so the unchanged history and array rows stand as the checkpoint.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      image_a_q <= '0;
-      image_b_q <= '0;
-    end else begin
-      if (phase_order_read) begin
-        if (eval_all_apply_valid_a0) image_a_q.row <= apply_row;
-        image_a_q.set <= candidate_q.set;
-        image_a_q.way <= apply_way;
-        image_a_q.report_lane <= eval_all_apply_report_a0;
-        image_a_q.change <= eval_all_apply_valid_a0 && apply_change;
-      end
-      if (phase_order_write) begin
-        if (eval_all_apply_valid_a0) image_b_q.row <= apply_row;
-        image_b_q.set <= candidate_q.set;
-        image_b_q.way <= apply_way;
-        image_b_q.report_lane <= eval_all_apply_report_a0;
-        image_b_q.change <= eval_all_apply_valid_a0 && apply_change;
-      end
-      if (phase_report_read) begin
-        image_a_q.valid <= history_push;
-        image_a_q.slot  <= history_push_slot;
-      end
-      if (phase_report_write) begin
-        image_b_q.valid <= history_push;
-        image_b_q.slot  <= history_push_slot;
+      otable_eval_flags_l3 <= '0;
+    end else if (phase[2]) begin
+      otable_eval_flags_l3 <= order_flags;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase[2]) begin
+      order_writes_q      <= order_writes;
+      order_holds_q       <= order_holds;
+      order_target_q      <= order_target;
+      order_from_report_q <= order_from_report;
+    end
+  end
+
+  // IMAGES, L3
+  // Checkpointed recovery (High-Performance Superscalar CPU: Microarchitecture Analysis and Design,
+  // section 4.6): both outcomes of the round's order are registered with its decision, and the
+  // decision picks one where each is used.
+  order_entry_t image_order_accept;
+  // verilator lint_off UNUSEDSIGNAL
+  order_entry_t image_order_reject;  // only the fields the order changes are kept
+  // verilator lint_on UNUSEDSIGNAL
+  order_entry_t [OUTCOMES-1:0] image_report_entry;
+  logic [OUTCOMES-1:0][WAY_WIDTH-1:0] image_report_way;
+  logic [OUTCOMES-1:0] image_report_writes;
+  image_bits_t [OUTCOMES-1:0][LANES-1:0] image_order_bypass;
+  image_bits_t [OUTCOMES-1:0][LANES-1:0] image_report_bypass;
+
+  erd_order_images u_images (
+      .order_lane          (ingress_all_order_w4),
+      .report_lane         (ingress_all_report_w4),
+      .order_products      (mul_all_order_products_w4),
+      .order_set           (set_w4[LANE_ORDER]),
+      .report_set          (set_w4[LANE_REPORT]),
+      .order_entry         (first_entry_q[LANE_ORDER]),
+      .order_writes        (order_writes_q),
+      .order_holds         (order_holds_q),
+      .order_target        (order_target_q),
+      .order_from_report   (order_from_report_q),
+      .report_entry        (first_entry_q[LANE_REPORT]),
+      .report_second_entry (second_entry_q),
+      .report_way          (first_way_q[LANE_REPORT]),
+      .insert_accept       (insert_accept),
+      .replace_accept      (replace_accept),
+      .visit_mark_reject   (visit_mark_reject),
+      .visit_mark_accept   (visit_mark_accept),
+      .visit_way_accept    (visit_way_accept),
+      .visit_second_accept (visit_second_accept),
+      .visit_insert_accept (visit_insert_accept),
+      .access_order_accept (access_order_accept),
+      .write_row           (write_row),
+      .report_flags        ({report_flags_accept, report_flags_reject}),
+      .report_live         (report_live),
+      .report_live_release (report_live_release),
+      .report_live_notional(report_live_notional),
+      .next_lane           (lane_w3),
+      .next_set            (set_w3),
+      .kill_global         (kill_all_global_q),
+      .kill_session        (kill_all_session_q),
+      .kill_account        (kill_all_account_q),
+      .order_accept_entry  (image_order_accept),
+      .order_reject_entry  (image_order_reject),
+      .report_image_entry  (image_report_entry),
+      .report_image_way    (image_report_way),
+      .report_image_writes (image_report_writes),
+      .order_bypass        (image_order_bypass),
+      .report_bypass       (image_report_bypass)
+  );
+
+  // ROUND RECORD, L3
+  logic order_writes_image_q;
+  logic [OUTCOMES-1:0] report_writes_q;
+  logic report_first_q;
+  logic shared_set_q;
+  logic visit_q;
+  logic report_q;
+  logic access_read_q;
+
+  always_ff @(posedge clk) begin
+    if (phase[3]) begin
+      order_accept_q           <= image_order_accept;
+      order_reject_cancel_q    <= image_order_reject.cancel_pending;
+      order_reject_replace_q   <= image_order_reject.replace_pending;
+      order_reject_requested_q <= image_order_reject.requested;
+      order_way_q              <= order_target_q;
+      order_set_q              <= set_w4[LANE_ORDER];
+      report_image_q           <= image_report_entry;
+      report_way_q             <= image_report_way;
+      report_set_q             <= set_w4[LANE_REPORT];
+      order_bypass_q           <= image_order_bypass;
+      report_bypass_q          <= image_report_bypass;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_writes_image_q <= 1'b0;
+      report_writes_q      <= '0;
+      report_first_q       <= 1'b0;
+      shared_set_q         <= 1'b0;
+      order_later_q        <= 1'b0;
+      visit_q              <= 1'b0;
+      report_q             <= 1'b0;
+      access_read_q        <= 1'b0;
+    end else if (phase[3]) begin
+      order_writes_image_q <= order_writes_q;
+      report_writes_q      <= image_report_writes;
+      report_first_q       <= report_first;
+      shared_set_q         <= shared_set;
+      order_later_q        <= ingress_all_order_w4.kind == EVENT_ORDER && !report_first;
+      visit_q              <= ingress_all_report_w4.kind == EVENT_VISIT;
+      report_q             <= ingress_all_report_w4.kind == EVENT_REPORT;
+      access_read_q        <= access_w4 && !ingress_all_report_w4.access.write;
+    end
+  end
+
+  // DECISION, L4
+  // When both events of the round write one way, the later image carries both changes, so the
+  // earlier write is dropped and only the later image is pushed.
+  logic order_writes_now;
+  logic report_writes_now;
+  logic same_way;
+  logic order_dropped;
+  logic report_dropped;
+
+  assign order_writes_now = decision && order_writes_image_q;
+  assign report_writes_now = report_writes_q[decision];
+  assign same_way = shared_set_q && order_way_q == report_way_q[decision];
+  assign order_dropped = order_writes_now && report_writes_now && same_way && !report_first_q;
+  assign report_dropped = order_writes_now && report_writes_now && same_way && report_first_q;
+
+  always_comb begin
+    logic [1:0] order_slot;
+    logic [1:0] report_slot;
+    order_slot  = report_first_q ? 2'b10 : 2'b01;
+    report_slot = ~order_slot;
+    push_valid  = '0;
+    push_set    = '0;
+    push_way    = '0;
+    push_row    = '0;
+    for (int port = 0; port < LANES; port++) begin
+      if (order_slot[port]) begin
+        push_valid[port] = phase[0] && order_writes_now && !order_dropped;
+        push_set[port]   = order_set_q;
+        push_way[port]   = order_way_q;
+        push_row[port]   = order_accept_q;
+      end else if (report_slot[port]) begin
+        push_valid[port] = phase[0] && report_writes_now && !report_dropped;
+        push_set[port]   = report_set_q;
+        push_way[port]   = report_way_q[decision];
+        push_row[port]   = report_image_q[decision];
       end
     end
   end
 
-  // WRITE RECORD
-  // Takes the A image before the next A replaces it, then the B image if B is the report lane.
-  logic write_take_a;
-  logic write_take_b;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_write_q    <= 1'b0;
+      report_write_q   <= 1'b0;
+      report_outcome_q <= 1'b0;
+    end else if (phase[0]) begin
+      order_write_q    <= order_writes_now && !order_dropped;
+      report_write_q   <= report_writes_now && !report_dropped;
+      report_outcome_q <= decision;
+    end
+  end
 
-  assign write_take_a = phase_order_read;
-  assign write_take_b = phase_order_write && image_b_q.valid && image_b_q.report_lane;
+  // RESULTS, L5
+  // verilator lint_off UNUSEDSIGNAL
+  report_flags_t report_flags_now;  // rewalk, overfill and hit are reported
+  order_entry_t marked_entry;  // keys and side go to the walker
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SESSION_INDEX_WIDTH-1:0] marked_session_q;
+  logic [COID_WIDTH-1:0] marked_client_order_id_q;
+  logic [ACCOUNT_FIELD_WIDTH-1:0] marked_account_q;
+  logic [INSTRUMENT_FIELD_WIDTH-1:0] marked_instrument_q;
+  logic marked_side_q;
+
+  assign report_flags_now = decision ? report_flags_accept : report_flags_reject;
+  assign marked_entry = report_image_q[decision];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_q <= '0;
-    else if (write_take_b) write_q <= image_b_q;
-    else if (write_take_a) write_q <= image_a_q;
+    if (!rst_n) begin
+      otable_kill_visit_valid_l5 <= 1'b0;
+      otable_kill_visit_mark_l5  <= 1'b0;
+      otable_kill_rewalk_l5      <= 1'b0;
+      otable_audit_report_hit_l5 <= 1'b0;
+      otable_audit_overfill_l5   <= 1'b0;
+    end else if (phase[0]) begin
+      otable_kill_visit_valid_l5 <= visit_q;
+      otable_kill_visit_mark_l5  <= visit_q && report_writes_now;
+      otable_kill_rewalk_l5      <= report_q && report_flags_now.rewalk;
+      otable_audit_report_hit_l5 <= report_q && report_flags_now.hit;
+      otable_audit_overfill_l5   <= report_q && report_flags_now.overfill;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (phase[0]) begin
+      marked_session_q         <= marked_entry.session;
+      marked_client_order_id_q <= marked_entry.client_order_id;
+      marked_account_q         <= marked_entry.account;
+      marked_instrument_q      <= marked_entry.instrument;
+      marked_side_q            <= marked_entry.side;
+    end
+  end
+
+  always_comb begin
+    otable_kill_visit_entry_l5                  = '0;
+    otable_kill_visit_entry_l5.valid            = 1'b1;
+    otable_kill_visit_entry_l5.cancel_pending   = 1'b1;
+    otable_kill_visit_entry_l5.cancel_requested = 1'b1;
+    otable_kill_visit_entry_l5.session          = marked_session_q;
+    otable_kill_visit_entry_l5.client_order_id  = marked_client_order_id_q;
+    otable_kill_visit_entry_l5.account          = marked_account_q;
+    otable_kill_visit_entry_l5.instrument       = marked_instrument_q;
+    otable_kill_visit_entry_l5.side             = marked_side_q;
+  end
+
+  // The read row is taken from the image registers, which hold until the end of L3 of the next
+  // round. The valid is a single pulse at L5.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) otable_regs_read_valid_l5 <= 1'b0;
+    else otable_regs_read_valid_l5 <= phase[0] && access_read_q;
+  end
+
+  assign otable_regs_read_row_l5 = report_image_q[report_outcome_q];
 
 endmodule

@@ -46,7 +46,7 @@ package erd_pkg;
 
   localparam int unsigned VERDICT_LATENCY = 32;  // first beat to verdict, in cycles
   localparam int unsigned CYCLE_STAMP_WIDTH = 6;  // arrival cycle modulo 64
-  localparam int unsigned HISTORY_DEPTH = 8;
+  localparam int unsigned HISTORY_DEPTH = 4;  // rounds W+1 and W+2, two lanes each
   localparam int unsigned SKID_DEPTH = 16;
   localparam int unsigned AUDIT_FIFO_DEPTH = 16;  // in 256-bit beats
   localparam int unsigned CANCEL_QUEUE_DEPTH = 4;  // gate cancel records
@@ -515,34 +515,64 @@ package erd_pkg;
     logic tick_aligned;
   } static_products_t;
 
-  // ORDER CLUSTER: report effect on an open-order entry
+  // LOOP: fill release f x U in carry-save form, made in L1 from the resolved entry
+  // Loop sums of notionals are kept modulo 2^NOTIONAL_SUM_WIDTH, which holds every signed sum of
+  // four 96-bit terms exactly.
+  localparam int unsigned NOTIONAL_SUM_WIDTH = NOTIONAL_WIDTH + 4;
+
   typedef struct packed {
-    order_entry_t entry;  // post-image when applied
+    logic [NOTIONAL_SUM_WIDTH-1:0] carry;
+    logic [NOTIONAL_SUM_WIDTH-1:0] sum;
+  } release_t;
+
+  // LOOP: report effect on the flags of its entry, for one outcome of an earlier order
+  typedef struct packed {
+    logic rewalk;  // a rejected cancel, so the walker starts another lap
     logic overfill;
-    logic rewalk;
-    logic change;
-  } report_effect_t;
+    logic close;
+    logic cancel_requested;
+    logic cancel_pending;
+    logic replace_pending;
+    logic acknowledged;
+    logic hit;
+  } report_flags_t;
 
-  // ORDER CLUSTER: one set reduced to the row its event needs
+  // LOOP: reservation of the open order an event acts on, before and after the event
+  // The notional after is base, less f x U when release is set, and at least floor when floored is
+  // set. Only a fill can release, and only a released after can be floored. Increase bits compare
+  // the after with the reservation just before the event, and the notional one holds only without
+  // release.
   typedef struct packed {
-    order_entry_t row;
-    logic [WAY_WIDTH-1:0] row_way;
-    logic row_hit;  // key match, markable entry or addressed way
-    logic [WAYS-1:0] way_valid;
-    logic [OPEN_SET_WIDTH-1:0] set;
-    logic report_lane;
-  } order_candidate_t;
+    logic [NOTIONAL_WIDTH-1:0] notional_floor;
+    logic notional_floored;
+    logic notional_release;
+    logic [NOTIONAL_WIDTH-1:0] notional_base;
+    logic [NOTIONAL_WIDTH-1:0] notional_before;
+    logic notional_increase;
+    logic [QUANTITY_WIDTH-1:0] quantity_after;
+    logic [QUANTITY_WIDTH-1:0] quantity_before;
+    logic quantity_increase;
+    logic sell;  // side of the entry, or of the order when it names none
+    logic applies;  // the order matched its entry, or the report hit
+  } reservation_t;
 
-  // ORDER CLUSTER: applied image on its way to the array
+  // LOOP: per-way state of one set as an event sees it
   typedef struct packed {
-    order_entry_t row;
-    logic [OPEN_SET_WIDTH-1:0] set;
+    logic [WAYS-1:0] markable;  // valid, killed, no cancel requested or pending
+    logic [WAYS-1:0] place;  // same account and instrument as the event
+    logic [WAYS-1:0] match;  // same session and client order id as the event
+    logic [WAYS-1:0] valid;
+  } way_bits_t;
+
+  // LOOP: how one final image of the round before covers a way of an event's set
+  typedef struct packed {
+    logic markable;
+    logic place;
+    logic match;
+    logic valid;
     logic [WAY_WIDTH-1:0] way;
-    logic [$clog2(HISTORY_DEPTH):0] slot;
-    logic report_lane;
-    logic change;  // the accept image differs from the forwarded row
-    logic valid;  // applied and pushed
-  } order_image_t;
+    logic covers;  // written or held by that event, in the event's set
+  } image_bits_t;
 
   // ROUND ORDER
   // Inside a round the earlier arrival applies first, and the report lane wins a tie.

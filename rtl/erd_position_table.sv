@@ -1,57 +1,76 @@
-// Position ways with their write history, bypass and delayed write-back.
+// Position ways with their write history, the round's resolve and the write-back of its images.
 module erd_position_table
   import erd_pkg::*;
 #(
     localparam int LANES = 2,
-    localparam int SLOT_WIDTH = $clog2(HISTORY_DEPTH)
+    localparam int OUTCOMES = 2,
+    localparam int KEY_WIDTH = ACCOUNT_FIELD_WIDTH + INSTRUMENT_FIELD_WIDTH
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [PHASE_WIDTH-1:0] phase,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [PHASES-1:0] phase,
 
     input logic                      init_active,
     input logic [INIT_ROW_WIDTH-1:0] init_row,
 
-    // ROUND W+2 READ, per lane
-    input logic [LANES-1:0]                             read_valid_w2,
-    input logic [LANES-1:0][    POSITION_SET_WIDTH-1:0] read_set_w2,
-    input logic [LANES-1:0][   ACCOUNT_FIELD_WIDTH-1:0] read_account_w2,
-    input logic [LANES-1:0][INSTRUMENT_FIELD_WIDTH-1:0] read_instrument_w2,
-    input logic [LANES-1:0]                             read_forced_w2,      // access names its way
-    input logic [LANES-1:0][             WAY_WIDTH-1:0] read_way_w2,
+    // ROUND W+2 READ
+    input logic [LANES-1:0]                         read_valid_w2,
+    input logic [LANES-1:0][POSITION_SET_WIDTH-1:0] read_set_w2,
+    input logic [LANES-1:0][         KEY_WIDTH-1:0] read_key_w2,
+    input logic [LANES-1:0]                         read_named_w2,  // an access names its way
+    input logic [LANES-1:0][         WAY_WIDTH-1:0] read_way_w2,
 
-    // SUB-SLOT A OWNER
-    input logic first_report_w3,
-    input logic first_report_w4,
+    // ROUND W+3 MERGE
+    input logic [LANES-1:0][POSITION_SET_WIDTH-1:0] lookup_set_w3,
+    input logic [LANES-1:0][         KEY_WIDTH-1:0] lookup_key_w3,
+    input logic [LANES-1:0]                         lookup_named_w3,
+    input logic [LANES-1:0][         WAY_WIDTH-1:0] lookup_way_w3,
 
-    // APPLY
-    input  logic                                         apply_valid_a0,
-    input  logic                                         apply_report_a0,
-    input  logic            [   ACCOUNT_FIELD_WIDTH-1:0] apply_account_a0,
-    input  logic            [INSTRUMENT_FIELD_WIDTH-1:0] apply_instrument_a0,
-    input  logic                                         apply_forced_a0,
-    input  logic            [             WAY_WIDTH-1:0] apply_way_a0,
-    output logic                                         entry_found_a0,
-    output logic                                         entry_free_a0,
-    output position_entry_t                              entry_row_a0,
+    // ROUND W+4
+    input logic [LANES-1:0]                         round_named_l0,
+    input logic [LANES-1:0][         WAY_WIDTH-1:0] round_way_l0,
+    input logic [LANES-1:0][POSITION_SET_WIDTH-1:0] round_set,
+    input logic                                     report_first,
 
-    input  logic            apply_valid_a1,
-    input  logic            apply_report_a1,
-    input  logic            push_valid_a1,
-    input  position_entry_t post_row_a1,
-    output position_entry_t image_q
+    // L0 VIEWS
+    output position_entry_t [LANES-1:0]                entry_l1,  // zero when not found
+    output logic            [LANES-1:0]                found_l1,
+    output logic            [LANES-1:0][WAY_WIDTH-1:0] way_l1,
+    output logic            [LANES-1:0][     WAYS-1:0] valid_l1,
+
+    // IMAGES, L3
+    input position_entry_t                                         order_image,
+    input logic                                                    order_writes,
+    input logic            [WAY_WIDTH-1:0]                         order_way,
+    input position_entry_t [ OUTCOMES-1:0]                         report_image,
+    input logic            [ OUTCOMES-1:0]                         report_writes,
+    input logic            [ OUTCOMES-1:0][         WAY_WIDTH-1:0] report_way,
+    input logic            [    LANES-1:0][         KEY_WIDTH-1:0] next_key_w3,
+    input logic            [    LANES-1:0][POSITION_SET_WIDTH-1:0] next_set_w3,
+
+    // DECISION, L4
+    input  logic                           decision_l4,
+    output position_entry_t                order_image_l4,
+    output position_entry_t [OUTCOMES-1:0] report_image_l4
 );
 
-  // Report-lane data arrives one cycle after the order lane, so each slot picks its lane by phase bit 0.
-  logic slot_lane;
-  logic capture_lane;
-  logic capture_cycle;
-  logic window_end;
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [KEY_WIDTH-1:0] key_of(input position_entry_t entry);
+    return {entry.account, entry.instrument};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign slot_lane = phase[0];
-  assign capture_lane = !phase[0];
-  assign capture_cycle = phase == PHASE_REPORT_READ || phase == PHASE_ORDER_WRITE;
-  assign window_end = phase == PHASE_REPORT_WRITE;
+  // IMAGES OF THE LAST ROUND
+  // They hold from the end of L3 until the end of the next L3, through both write slots.
+  position_entry_t order_image_q;
+  logic [WAY_WIDTH-1:0] order_way_q;
+  logic [POSITION_SET_WIDTH-1:0] order_set_q;
+  position_entry_t [OUTCOMES-1:0] report_image_q;
+  logic [OUTCOMES-1:0][WAY_WIDTH-1:0] report_way_q;
+  logic [POSITION_SET_WIDTH-1:0] report_set_q;
+  logic order_write_q;
+  logic report_write_q;
+  logic report_outcome_q;
 
   // WAY BANKS
   logic [WAYS-1:0] bank_enable;
@@ -59,6 +78,7 @@ module erd_position_table
   logic [POSITION_SET_WIDTH-1:0] bank_address;
   position_entry_t bank_write_row;
   position_entry_t [WAYS-1:0] bank_read_row;
+  logic init_in_range;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_bank
     erd_sram_sp #(
@@ -74,24 +94,54 @@ module erd_position_table
     );
   end
 
-  // CAPTURE AT W+2
-  // Only match and valid bits and one row go forward: the matched way, or the way an access names.
-  logic [LANES-1:0][WAYS-1:0] array_valid_w2;
-  logic [LANES-1:0][WAYS-1:0] array_match_w2;
-  position_entry_t [LANES-1:0] array_row_w2;
+  assign init_in_range = {1'b0, init_row} < (INIT_ROW_WIDTH + 1)'(POSITION_SETS);
+
+  // SLOT MUX
+  always_comb begin
+    bank_enable = '0;
+    bank_write = 1'b0;
+    bank_address = '0;
+    bank_write_row = '0;
+    if (init_active) begin
+      bank_enable  = {WAYS{init_in_range}};
+      bank_write   = 1'b1;
+      bank_address = init_row[POSITION_SET_WIDTH-1:0];
+    end else if (phase[0] || phase[1]) begin
+      bank_enable  = {WAYS{read_valid_w2[phase[1]]}};
+      bank_address = read_set_w2[phase[1]];
+    end else if (phase[2]) begin
+      bank_enable[order_way_q] = order_write_q;
+      bank_write = 1'b1;
+      bank_address = order_set_q;
+      bank_write_row = order_image_q;
+    end else begin
+      bank_enable[report_way_q[report_outcome_q]] = report_write_q;
+      bank_write = 1'b1;
+      bank_address = report_set_q;
+      bank_write_row = report_image_q[report_outcome_q];
+    end
+  end
+
+  // CAPTURE, round W+2
+  // Keys are unique in a set, so only the matched or named way's row is kept with the way bits.
+  logic capture_lane;
   logic [WAYS-1:0] capture_valid;
   logic [WAYS-1:0] capture_match;
   position_entry_t capture_row;
+  logic [LANES-1:0][WAYS-1:0] array_valid_q;
+  logic [LANES-1:0][WAYS-1:0] array_match_q;
+  position_entry_t [LANES-1:0] array_row_q;
+
+  assign capture_lane = phase[3];
 
   always_comb begin
     capture_row = '0;
     for (int way = 0; way < WAYS; way++) begin
       capture_valid[way] = bank_read_row[way].valid;
-      capture_match[way] = bank_read_row[way].valid
-          && bank_read_row[way].account == read_account_w2[capture_lane]
-          && bank_read_row[way].instrument == read_instrument_w2[capture_lane];
-      if (read_forced_w2[capture_lane] ? read_way_w2[capture_lane] == WAY_WIDTH'(way)
-                                       : capture_match[way]) begin
+      capture_match[way] = bank_read_row[way].valid &&
+          key_of(bank_read_row[way]) == read_key_w2[capture_lane];
+      if (read_named_w2[capture_lane] ? read_way_w2[capture_lane] == WAY_WIDTH'(way)
+                                      : capture_match[way]) begin
         capture_row |= bank_read_row[way];
       end
     end
@@ -99,251 +149,262 @@ module erd_position_table
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (capture_cycle && capture_lane == 1'(lane) && read_valid_w2[lane]) begin
-        array_valid_w2[lane] <= capture_valid;
-        array_match_w2[lane] <= capture_match;
-        array_row_w2[lane]   <= capture_row;
+      if (phase[2+lane] && read_valid_w2[lane]) begin
+        array_valid_q[lane] <= capture_valid;
+        array_match_q[lane] <= capture_match;
+        array_row_q[lane]   <= capture_row;
       end
     end
   end
 
-  // ROUND STAGES
-  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] set_w3;
-  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] set_w4;
-  logic [LANES-1:0][WAYS-1:0] array_valid_w3;
-  logic [LANES-1:0][WAYS-1:0] array_valid_w4;
-  logic [LANES-1:0][WAYS-1:0] array_match_w3;
-  logic [LANES-1:0][WAYS-1:0] array_match_w4;
-  position_entry_t [LANES-1:0] array_row_w3;
-  position_entry_t [LANES-1:0] array_row_w4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_w3 <= '0;
-      set_w4 <= '0;
-    end else if (window_end) begin
-      set_w3 <= read_set_w2;
-      set_w4 <= set_w3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (window_end) begin
-      array_valid_w3 <= array_valid_w2;
-      array_valid_w4 <= array_valid_w3;
-      array_match_w3 <= array_match_w2;
-      array_match_w4 <= array_match_w3;
-      array_row_w3   <= array_row_w2;
-      array_row_w4   <= array_row_w3;
-    end
-  end
-
-  // HISTORY
-  // Sub-slot A looks up at W+3 phase 2 and sub-slot B at W+4 phase 0, two cycles before each a0.
-  logic [POSITION_SET_WIDTH-1:0] lookup_set;
-  logic [WAYS-1:0] history_hit;
-  position_entry_t [WAYS-1:0] history_row;
-  logic [POSITION_SET_WIDTH-1:0] apply_set_q;
-  logic [WAY_WIDTH-1:0] apply_way_q;
-  logic [SLOT_WIDTH:0] push_slot;
-  logic [SLOT_WIDTH:0] query_slot;
-  logic query_superseded;
-
-  assign lookup_set = phase == PHASE_ORDER_WRITE ? set_w3[first_report_w3]
-                                                 : set_w4[!first_report_w4];
+  // WRITE HISTORY
+  logic [LANES-1:0] push_valid;
+  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] push_set;
+  logic [LANES-1:0][WAY_WIDTH-1:0] push_way;
+  logic [LANES-1:0][POSITION_ENTRY_WIDTH-1:0] push_row;
+  logic [LANES-1:0][WAYS-1:0] history_hit;
+  logic [LANES-1:0][WAYS-1:0][POSITION_ENTRY_WIDTH-1:0] history_row;
 
   erd_fwd_history #(
       .INDEX_WIDTH(POSITION_SET_WIDTH),
       .ROW_WIDTH  (POSITION_ENTRY_WIDTH),
       .WAYS_USED  (WAYS),
-      .DEPTH      (HISTORY_DEPTH)
+      .DEPTH      (HISTORY_DEPTH),
+      .PORTS      (LANES)
   ) u_history (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid      (push_valid_a1),
-      .push_index      (apply_set_q),
-      .push_way        (apply_way_q),
-      .push_row        (post_row_a1),
-      .push_slot       (push_slot),
-      .lookup_index    (lookup_set),
-      .lookup_hit      (history_hit),
-      .lookup_row      (history_row),
-      .query_slot      (query_slot),
-      .query_superseded(query_superseded)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_valid),
+      .push_index  (push_set),
+      .push_way    (push_way),
+      .push_row    (push_row),
+      .lookup_index(lookup_set_w3),
+      .lookup_hit  (history_hit),
+      .lookup_row  (history_row)
   );
 
-  // FORWARDING
-  // Store-to-load forwarding rule (High-Performance Superscalar CPU: Microarchitecture Analysis and
-  // Design, section 8.3): per way, the youngest older write in the bypass or the history wins, and
-  // the array row counts only when neither holds that way.
-  logic pushed_q;
-  logic pushed_lane_q;
-  logic [POSITION_SET_WIDTH-1:0] pushed_set_q;
-  logic [WAY_WIDTH-1:0] pushed_way_q;
-  logic [SLOT_WIDTH:0] pushed_slot_q;
-
-  logic apply_lane;
-  logic [POSITION_SET_WIDTH-1:0] apply_set;
-  logic [WAYS-1:0] newer_hit;
-  logic [WAYS-1:0] effective_valid;
-  logic [WAYS-1:0] effective_match;
-  logic [WAYS-1:0] way_select;
-  logic [WAY_WIDTH-1:0] match_way;
-  logic [WAY_WIDTH-1:0] free_way;
-  logic [WAY_WIDTH-1:0] apply_way;
-  position_entry_t [WAYS-1:0] newer_row;
-
-  assign apply_lane = apply_report_a0;
-  assign apply_set  = set_w4[apply_lane];
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      logic bypass_hit;
-      bypass_hit = pushed_q && pushed_set_q == apply_set && pushed_way_q == WAY_WIDTH'(way);
-      newer_hit[way] = bypass_hit || history_hit[way];
-      newer_row[way] = bypass_hit ? image_q : history_row[way];
-      effective_valid[way] = newer_hit[way] ? newer_row[way].valid
-                                            : array_valid_w4[apply_lane][way];
-      effective_match[way] = newer_hit[way] ? newer_row[way].valid
-              && newer_row[way].account == apply_account_a0
-              && newer_row[way].instrument == apply_instrument_a0
-          : array_match_w4[apply_lane][way];
-    end
-  end
-
-  // lowest matching way, lowest free way
-  always_comb begin
-    match_way = '0;
-    free_way  = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (effective_match[way]) match_way = WAY_WIDTH'(way);
-      if (!effective_valid[way]) free_way = WAY_WIDTH'(way);
-    end
-  end
-
-  assign entry_found_a0 = |effective_match;
-  assign entry_free_a0 = !(&effective_valid);
-  assign apply_way = apply_forced_a0 ? apply_way_a0 : entry_found_a0 ? match_way : free_way;
-
-  // A way that is neither matched nor named gives an empty row, so a new entry starts from zero.
-  always_comb begin
-    entry_row_a0 = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      way_select[way] = apply_forced_a0 ? apply_way_a0 == WAY_WIDTH'(way) : effective_match[way];
-      if (way_select[way]) begin
-        entry_row_a0 |= newer_hit[way] ? newer_row[way] : array_row_w4[apply_lane];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_set_q <= '0;
-      apply_way_q <= '0;
-    end else if (apply_valid_a0) begin
-      apply_set_q <= apply_set;
-      apply_way_q <= apply_way;
-    end
-  end
-
-  // POST-IMAGE AND BYPASS
-  // The bypass counts only for the sub-slot right after a push, so it is cleared in every a1 cycle
-  // without one.
-  always_ff @(posedge clk) begin
-    if (apply_valid_a1) image_q <= post_row_a1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pushed_q      <= 1'b0;
-      pushed_lane_q <= 1'b0;
-      pushed_set_q  <= '0;
-      pushed_way_q  <= '0;
-      pushed_slot_q <= '0;
-    end else if (phase[0]) begin
-      pushed_q <= apply_valid_a1 && push_valid_a1;
-      if (apply_valid_a1 && push_valid_a1) begin
-        pushed_lane_q <= apply_report_a1;
-        pushed_set_q  <= apply_set_q;
-        pushed_way_q  <= apply_way_q;
-        pushed_slot_q <= push_slot;
-      end
-    end
-  end
-
-  // WRITE-BACK AT W+5
-  // At the end of W+4 the sub-slot A push is still in the bypass registers and the sub-slot B push
-  // is on the push inputs. Each lane keeps its own until its write slot in the next round.
-  logic [LANES-1:0] pending_valid_q;
-  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] pending_set_q;
-  logic [LANES-1:0][WAY_WIDTH-1:0] pending_way_q;
-  logic [LANES-1:0][SLOT_WIDTH:0] pending_slot_q;
-  position_entry_t [LANES-1:0] pending_row_q;
-  logic [LANES-1:0] pending_from_a;
-  logic [LANES-1:0] pending_from_b;
+  // MERGE, phase 1 of round W+3
+  // A way held by the history takes the history row, so the captured row stands only where the
+  // history has nothing newer.
+  logic [LANES-1:0][WAYS-1:0] early_valid;
+  logic [LANES-1:0][WAYS-1:0] early_match;
+  position_entry_t [LANES-1:0] early_row;
+  logic [LANES-1:0][WAYS-1:0] early_valid_q;
+  logic [LANES-1:0][WAYS-1:0] early_match_q;
+  position_entry_t [LANES-1:0] early_row_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      pending_from_b[lane] = apply_valid_a1 && push_valid_a1 && apply_report_a1 == 1'(lane);
-      pending_from_a[lane] = pushed_q && pushed_lane_q == 1'(lane);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid_q <= '0;
-    end else if (window_end) begin
-      pending_valid_q <= pending_from_a | pending_from_b;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (window_end && pending_from_b[lane]) begin
-        pending_set_q[lane]  <= apply_set_q;
-        pending_way_q[lane]  <= apply_way_q;
-        pending_slot_q[lane] <= push_slot;
-        pending_row_q[lane]  <= post_row_a1;
-      end else if (window_end && pending_from_a[lane]) begin
-        pending_set_q[lane]  <= pushed_set_q;
-        pending_way_q[lane]  <= pushed_way_q;
-        pending_slot_q[lane] <= pushed_slot_q;
-        pending_row_q[lane]  <= image_q;
-      end
-    end
-  end
-
-  // A younger applied write to the same set and way already carries this change.
-  logic write_now;
-
-  assign query_slot = pending_slot_q[slot_lane];
-  assign write_now  = phase[1] && pending_valid_q[slot_lane] && !query_superseded;
-
-  // SLOT MUX
-  // Init writes the empty row into every way of each set below the table depth.
-  logic init_in_range;
-
-  assign init_in_range = {1'b0, init_row} < (INIT_ROW_WIDTH + 1)'(POSITION_SETS);
-
-  always_comb begin
-    if (init_active) begin
-      bank_enable    = {WAYS{init_in_range}};
-      bank_write     = 1'b1;
-      bank_address   = init_row[POSITION_SET_WIDTH-1:0];
-      bank_write_row = '0;
-    end else if (phase[1]) begin
+      position_entry_t [WAYS-1:0] rows;
+      logic captured_kept;
+      captured_kept = 1'b1;
       for (int way = 0; way < WAYS; way++) begin
-        bank_enable[way] = write_now && pending_way_q[slot_lane] == WAY_WIDTH'(way);
+        rows[way] = history_row[lane][way];
+        early_valid[lane][way] = history_hit[lane][way] ? rows[way].valid
+                                                        : array_valid_q[lane][way];
+        early_match[lane][way] = history_hit[lane][way] ?
+            rows[way].valid && key_of(rows[way]) == lookup_key_w3[lane] : array_match_q[lane][way];
       end
-      bank_write     = 1'b1;
-      bank_address   = pending_set_q[slot_lane];
-      bank_write_row = pending_row_q[slot_lane];
-    end else begin
-      bank_enable    = {WAYS{read_valid_w2[slot_lane]}};
-      bank_write     = 1'b0;
-      bank_address   = read_set_w2[slot_lane];
-      bank_write_row = '0;
+      early_row[lane] = '0;
+      for (int way = 0; way < WAYS; way++) begin
+        if (history_hit[lane][way] && (lookup_named_w3[lane]
+            ? lookup_way_w3[lane] == WAY_WIDTH'(way) : early_match[lane][way])) begin
+          early_row[lane] |= rows[way];
+          captured_kept = 1'b0;
+        end
+        if (history_hit[lane][way] && !lookup_named_w3[lane] && array_match_q[lane][way]) begin
+          captured_kept = 1'b0;
+        end
+      end
+      if (lookup_named_w3[lane] && history_hit[lane][lookup_way_w3[lane]]) captured_kept = 1'b0;
+      if (captured_kept) early_row[lane] = array_row_q[lane];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (phase[1]) begin
+      early_valid_q <= early_valid;
+      early_match_q <= early_match;
+      early_row_q   <= early_row;
+    end
+  end
+
+  // BYPASS BITS OF THE ROUND'S IMAGES, L3
+  image_bits_t [LANES-1:0] order_bypass_next;
+  image_bits_t [OUTCOMES-1:0][LANES-1:0] report_bypass_next;
+  image_bits_t [LANES-1:0] order_bypass_q;
+  image_bits_t [OUTCOMES-1:0][LANES-1:0] report_bypass_q;
+  logic order_later_q;
+
+  function automatic image_bits_t covering(input position_entry_t image, input logic covers,
+                                           input logic [WAY_WIDTH-1:0] way,
+                                           input logic [KEY_WIDTH-1:0] key, input logic same_set);
+    image_bits_t bits;
+    bits = '0;
+    bits.covers = covers && same_set;
+    bits.way = way;
+    bits.valid = image.valid;
+    bits.match = image.valid && key_of(image) == key;
+    return bits;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      order_bypass_next[lane] = covering(order_image, order_writes, order_way, next_key_w3[lane],
+                                         round_set[0] == next_set_w3[lane]);
+      for (int outcome = 0; outcome < OUTCOMES; outcome++) begin
+        report_bypass_next[outcome][lane] = covering(
+          report_image[outcome],
+          report_writes[outcome],
+          report_way[outcome],
+          next_key_w3[lane],
+          round_set[1] == next_set_w3[lane]
+        );
+      end
+    end
+  end
+
+  logic order_writes_q;
+  logic [OUTCOMES-1:0] report_writes_q;
+  logic report_first_q;
+
+  always_ff @(posedge clk) begin
+    if (phase[3]) begin
+      order_image_q   <= order_image;
+      order_way_q     <= order_way;
+      order_set_q     <= round_set[0];
+      report_image_q  <= report_image;
+      report_way_q    <= report_way;
+      report_set_q    <= round_set[1];
+      order_bypass_q  <= order_bypass_next;
+      report_bypass_q <= report_bypass_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_writes_q  <= 1'b0;
+      report_writes_q <= '0;
+      report_first_q  <= 1'b0;
+      order_later_q   <= 1'b0;
+    end else if (phase[3]) begin
+      order_writes_q  <= order_writes;
+      report_writes_q <= report_writes;
+      report_first_q  <= report_first;
+      order_later_q   <= order_writes && !report_first;
+    end
+  end
+
+  // RESOLVE, L0
+  // Store-to-load forwarding (High-Performance Superscalar CPU: Microarchitecture Analysis and
+  // Design, section 8.3): per way the younger image of round W+3, else the older, else the merged
+  // history and array view.
+  logic decision;
+
+  assign decision = decision_l4;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_resolve
+    // Position images have no place or markable bits.
+    // verilator lint_off UNUSEDSIGNAL
+    image_bits_t order_bits;
+    image_bits_t report_bits;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [WAYS-1:0] valid;
+    logic [WAYS-1:0] match;
+    logic [WAYS-1:0] from_order;
+    logic [WAYS-1:0] from_report;
+    logic [WAY_WIDTH-1:0] match_way;
+    logic [WAY_WIDTH-1:0] chosen_way;
+    position_entry_t chosen_row;
+
+    assign order_bits  = order_bypass_q[lane];
+    assign report_bits = report_bypass_q[decision][lane];
+
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
+        logic order_covers;
+        logic report_covers;
+        order_covers = decision && order_bits.covers && order_bits.way == WAY_WIDTH'(way);
+        report_covers = report_bits.covers && report_bits.way == WAY_WIDTH'(way);
+        from_report[way] = report_covers && !(order_covers && order_later_q);
+        from_order[way] = order_covers && !from_report[way];
+        valid[way] = from_report[way] ? report_bits.valid
+                   : from_order[way] ? order_bits.valid : early_valid_q[lane][way];
+        match[way] = from_report[way] ? report_bits.match
+                   : from_order[way] ? order_bits.match : early_match_q[lane][way];
+      end
+
+      match_way = '0;
+      for (int way = WAYS - 1; way >= 0; way--) begin
+        if (match[way]) match_way = WAY_WIDTH'(way);
+      end
+
+      chosen_way = round_named_l0[lane] ? round_way_l0[lane] : match_way;
+      if (from_report[chosen_way]) chosen_row = report_image_q[decision];
+      else if (from_order[chosen_way]) chosen_row = order_image_q;
+      else chosen_row = early_row_q[lane];
+      if (!round_named_l0[lane] && match == '0) chosen_row = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (phase[0]) begin
+        entry_l1[lane] <= chosen_row;
+        found_l1[lane] <= match != '0;
+        way_l1[lane]   <= chosen_way;
+        valid_l1[lane] <= valid;
+      end
+    end
+  end
+
+  // DECISION, L4
+  // A write that the later image of the same way already carries is dropped.
+  logic order_writes_now;
+  logic report_writes_now;
+  logic same_way;
+  logic order_dropped;
+  logic report_dropped;
+
+  assign order_writes_now = decision && order_writes_q;
+  assign report_writes_now = report_writes_q[decision];
+  assign same_way = order_set_q == report_set_q && order_way_q == report_way_q[decision];
+  assign order_dropped = order_writes_now && report_writes_now && same_way && !report_first_q;
+  assign report_dropped = order_writes_now && report_writes_now && same_way && report_first_q;
+
+  always_comb begin
+    logic [1:0] order_slot;
+    order_slot = report_first_q ? 2'b10 : 2'b01;
+    push_valid = '0;
+    push_set   = '0;
+    push_way   = '0;
+    push_row   = '0;
+    for (int port = 0; port < LANES; port++) begin
+      if (order_slot[port]) begin
+        push_valid[port] = phase[0] && order_writes_now && !order_dropped;
+        push_set[port]   = order_set_q;
+        push_way[port]   = order_way_q;
+        push_row[port]   = order_image_q;
+      end else begin
+        push_valid[port] = phase[0] && report_writes_now && !report_dropped;
+        push_set[port]   = report_set_q;
+        push_way[port]   = report_way_q[decision];
+        push_row[port]   = report_image_q[decision];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_write_q    <= 1'b0;
+      report_write_q   <= 1'b0;
+      report_outcome_q <= 1'b0;
+    end else if (phase[0]) begin
+      order_write_q    <= order_writes_now && !order_dropped;
+      report_write_q   <= report_writes_now && !report_dropped;
+      report_outcome_q <= decision;
+    end
+  end
+
+  assign order_image_l4  = order_image_q;
+  assign report_image_l4 = report_image_q;
 
 endmodule

@@ -2,29 +2,27 @@ bind erd_fwd_history erd_fwd_history_formal_chk #(
     .INDEX_WIDTH(INDEX_WIDTH),
     .ROW_WIDTH  (ROW_WIDTH),
     .WAYS_USED  (WAYS_USED),
-    .DEPTH      (DEPTH)
+    .DEPTH      (DEPTH),
+    .PORTS      (PORTS)
 ) u_erd_fwd_history_formal_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .push_valid      (push_valid),
-    .push_index      (push_index),
-    .push_way        (push_way),
-    .push_row        (push_row),
-    .push_slot       (push_slot),
-    .lookup_index    (lookup_index),
-    .lookup_hit      (lookup_hit),
-    .lookup_row      (lookup_row),
-    .query_slot      (query_slot),
-    .query_superseded(query_superseded)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid  (push_valid),
+    .push_index  (push_index),
+    .push_way    (push_way),
+    .push_row    (push_row),
+    .lookup_index(lookup_index),
+    .lookup_hit  (lookup_hit),
+    .lookup_row  (lookup_row)
 );
 
 bind erd_verdict_wheel erd_verdict_wheel_formal_chk u_erd_verdict_wheel_formal_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .ingress_all_cycle_q    (ingress_all_cycle_q),
-    .decide_wheel_valid_a1  (decide_wheel_valid_a1),
-    .decide_wheel_arrival_a1(decide_wheel_arrival_a1),
-    .decide_wheel_verdict_a1(decide_wheel_verdict_a1),
+    .decide_wheel_valid_l5  (decide_wheel_valid_l5),
+    .decide_wheel_arrival_l5(decide_wheel_arrival_l5),
+    .decide_wheel_verdict_l5(decide_wheel_verdict_l5),
     .verdict_valid          (verdict_valid),
     .verdict_accept         (verdict_accept),
     .verdict_reason         (verdict_reason),

@@ -1,6 +1,6 @@
 [tasks]
-lookup
-query
+port0
+port1
 
 [options]
 mode prove
@@ -9,10 +9,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang erd_pkg.sv erd_fwd_history.sv erd_fwd_history_prop.sv --top erd_fwd_history_prop -G DEPTH=4
+port0: read_slang erd_pkg.sv erd_fwd_history.sv erd_fwd_history_prop.sv --top erd_fwd_history_prop -G DEPTH=4 -G CHECK_PORT=0
+port1: read_slang erd_pkg.sv erd_fwd_history.sv erd_fwd_history_prop.sv --top erd_fwd_history_prop -G DEPTH=4 -G CHECK_PORT=1
 prep -top erd_fwd_history_prop
-lookup: chformal -assert -remove c:superseded_a
-query: chformal -assert -remove c:lookup_*
 
 [files]
 rtl/erd_pkg.sv
