@@ -1,7 +1,9 @@
-// Single-port synchronous RAM in flops or ASAP7 fakeram macros.
+// Single-port synchronous RAM in flops or ASAP7 fakeram macros, with a registered request stage.
 module erd_sram_sp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32,
+    // Four macro pins of 5 fF use under half of the 46 fF an x1 flop may drive, the rest is wire.
+    parameter int GROUP_MACROS = 4,
     localparam int ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input  logic                  clk,
@@ -36,105 +38,169 @@ module erd_sram_sp #(
   localparam int COLUMN_TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int PADDED_WIDTH = COLUMN_TILES * TILE_WIDTH;
 
-  if (DEPTH < 2 || WIDTH < 1) begin : g_bad_size
-    $error("erd_sram_sp needs DEPTH >= 2 and WIDTH >= 1");
+  // REQUEST GROUPS
+  // A group is a block of GROUP_ROWS x GROUP_COLUMNS tiles with its own copy of the request stage.
+  localparam int GROUP_COLUMNS = COLUMN_TILES < GROUP_MACROS ? COLUMN_TILES : GROUP_MACROS;
+  localparam int GROUP_ROWS = GROUP_MACROS / GROUP_COLUMNS;
+  localparam int ROW_GROUPS = (ROW_TILES + GROUP_ROWS - 1) / GROUP_ROWS;
+  localparam int COLUMN_GROUPS = (COLUMN_TILES + GROUP_COLUMNS - 1) / GROUP_COLUMNS;
+
+  // The row select is kept once per 32 read data bits so that no select flop drives more gates.
+  localparam int SELECT_BITS = 32;
+  localparam int SELECT_SLICES = (WIDTH + SELECT_BITS - 1) / SELECT_BITS;
+
+  if (DEPTH < 2 || WIDTH < 1 || GROUP_MACROS < 1) begin : g_bad_size
+    $error("erd_sram_sp needs DEPTH >= 2, WIDTH >= 1 and GROUP_MACROS >= 1");
   end
 
+  // The request stage has no reset. Its enable reloads in every cycle, so it follows the owner's
+  // reset one clock later, and the owners clear every array after reset anyway.
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+
+    // REQUEST STAGE
+    logic                  enable_q;
+    logic                  write_q;
+    logic [ADDR_WIDTH-1:0] address_q;
+    logic [     WIDTH-1:0] write_data_q;
+
+    always_ff @(posedge clk) begin
+      enable_q <= ram_enable;
+      if (ram_enable) begin
+        write_q   <= ram_write;
+        address_q <= ram_address;
+      end
+      if (ram_enable && ram_write) write_data_q <= ram_write_data;
+    end
 
     // FLOP ARRAY
     logic [WIDTH-1:0] memory_q    [DEPTH];
     logic [WIDTH-1:0] read_data_q;
-    logic             ram_read;
-
-    assign ram_read = ram_enable && !ram_write;
 
     always_ff @(posedge clk) begin
-      if (ram_enable && ram_write) memory_q[ram_address] <= ram_write_data;
+      if (enable_q && write_q) memory_q[address_q] <= write_data_q;
     end
 
     always_ff @(posedge clk) begin
-      if (ram_read) read_data_q <= memory_q[ram_address];
+      if (enable_q && !write_q) read_data_q <= memory_q[address_q];
     end
 
     assign ram_read_data = read_data_q;
 
   end else begin : g_macros
 
-    logic [      ROW_TILES-1:0]                   tile_enable;
-    logic [TILE_ADDR_WIDTH-1:0]                   tile_address;
-    logic [   PADDED_WIDTH-1:0]                   tile_write_data;
-    logic [      ROW_TILES-1:0][PADDED_WIDTH-1:0] tile_read_data;
-    // verilator lint_off UNUSEDSIGNAL  // pad bits of the last tile are never read
-    logic [   PADDED_WIDTH-1:0]                   selected_read_data;
+    localparam int ROW_WIDTH = ROW_TILES > 1 ? $clog2(ROW_TILES) : 1;
+
+    logic [ROW_WIDTH-1:0]                   request_row;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [ROW_TILES-1:0][PADDED_WIDTH-1:0] tile_read_data;  // pad bits of the last tile unread
     // verilator lint_on UNUSEDSIGNAL
+    logic [ROW_TILES-1:0]                   read_row_q;
+    logic                                   read_q;
 
-    // pad bits tied to zero
+    if (ROW_TILES > 1) begin : g_row_index
+      assign request_row = ram_address[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
+    end else begin : g_one_row
+      assign request_row = '0;
+    end
+
+    // READ ROW
+    // An address past DEPTH enables no tile and reads as zero.
+    always_ff @(posedge clk) begin
+      read_q <= ram_enable && !ram_write;
+      for (int row = 0; row < ROW_TILES; row++) begin
+        read_row_q[row] <= ram_enable && !ram_write && request_row == ROW_WIDTH'(row);
+      end
+    end
+
+    // GROUPS
+    for (genvar row_group = 0; row_group < ROW_GROUPS; row_group++) begin : g_row_group
+      localparam int FIRST_ROW = row_group * GROUP_ROWS;
+      localparam int ROWS = ROW_TILES - FIRST_ROW < GROUP_ROWS ? ROW_TILES - FIRST_ROW : GROUP_ROWS;
+
+      for (genvar column_group = 0; column_group < COLUMN_GROUPS; column_group++) begin : g_group
+        localparam int FIRST_COLUMN = column_group * GROUP_COLUMNS;
+        localparam int COLUMNS = COLUMN_TILES - FIRST_COLUMN < GROUP_COLUMNS ?
+            COLUMN_TILES - FIRST_COLUMN : GROUP_COLUMNS;
+        localparam int FIRST_BIT = FIRST_COLUMN * TILE_WIDTH;
+        localparam int GROUP_WIDTH = COLUMNS * TILE_WIDTH;
+        // Data bits of this group that exist, the rest are pad bits tied to zero.
+        localparam int DATA_BITS = WIDTH - FIRST_BIT < GROUP_WIDTH ? WIDTH - FIRST_BIT : GROUP_WIDTH;
+
+        logic [           ROWS-1:0] enable_q;
+        logic                       write_q;
+        logic [TILE_ADDR_WIDTH-1:0] address_q;
+        logic [      DATA_BITS-1:0] write_data_q;
+        logic [    GROUP_WIDTH-1:0] tile_write_data;
+
+        always_ff @(posedge clk) begin
+          for (int row = 0; row < ROWS; row++) begin
+            enable_q[row] <= ram_enable && request_row == ROW_WIDTH'(FIRST_ROW + row);
+          end
+          if (ram_enable) begin
+            write_q   <= ram_write;
+            address_q <= TILE_ADDR_WIDTH'(ram_address);
+          end
+          if (ram_enable && ram_write) write_data_q <= ram_write_data[FIRST_BIT+:DATA_BITS];
+        end
+
+        always_comb begin
+          tile_write_data = '0;
+          tile_write_data[DATA_BITS-1:0] = write_data_q;
+        end
+
+        // TILES
+        for (genvar row = 0; row < ROWS; row++) begin : g_row
+          for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+            localparam int READ_BIT = (FIRST_COLUMN + column) * TILE_WIDTH;
+
+            logic [TILE_WIDTH-1:0] tile_data;
+
+            assign tile_read_data[FIRST_ROW+row][READ_BIT+:TILE_WIDTH] = tile_data;
+
+            if (USE_NARROW) begin : g_narrow
+              fakeram7_2048x39 u_ram (
+                  .rd_out (tile_data),
+                  .addr_in(address_q),
+                  .we_in  (write_q),
+                  .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
+                  .clk    (clk),
+                  .ce_in  (enable_q[row])
+              );
+            end else begin : g_wide
+              fakeram7_256x256 u_ram (
+                  .rd_out (tile_data),
+                  .addr_in(address_q),
+                  .we_in  (write_q),
+                  .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
+                  .clk    (clk),
+                  .ce_in  (enable_q[row])
+              );
+            end
+          end
+        end
+      end
+    end
+
+    // ROW SELECT
+    // Loaded when a read reaches the tiles, so it names the row whose output is read next cycle.
+    // It is not reset because read data has no meaning before the first read.
+    logic [SELECT_SLICES-1:0][ROW_TILES-1:0] select_q;
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        for (int slice = 0; slice < SELECT_SLICES; slice++) select_q[slice] <= read_row_q;
+      end
+    end
+
     always_comb begin
-      tile_write_data = '0;
-      tile_write_data[WIDTH-1:0] = ram_write_data;
-    end
-
-    // DEPTH SELECT
-    if (ROW_TILES > 1) begin : g_row_select
-      logic [ROW_TILES-1:0] read_select_q;  // one-hot, owner of rd_out
-      logic                 ram_read;
-
-      assign ram_read = ram_enable && !ram_write;
-
-      assign tile_address = ram_address[TILE_ADDR_WIDTH-1:0];
-
-      // An address past DEPTH enables no tile.
-      assign tile_enable = ram_enable ?
-          ROW_TILES'(1'b1) << ram_address[ADDR_WIDTH-1:TILE_ADDR_WIDTH] : '0;
-
-      // The select is not reset because read data has no meaning before the first read.
-      always_ff @(posedge clk) begin
-        if (ram_read) read_select_q <= tile_enable;
-      end
-
-      always_comb begin
-        selected_read_data = '0;
+      ram_read_data = '0;
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
         for (int row = 0; row < ROW_TILES; row++) begin
-          selected_read_data |= tile_read_data[row] & {PADDED_WIDTH{read_select_q[row]}};
-        end
-      end
-
-    end else begin : g_single_row
-      always_comb begin
-        tile_address = '0;
-        tile_address[ADDR_WIDTH-1:0] = ram_address;
-      end
-      assign tile_enable = ram_enable;
-      assign selected_read_data = tile_read_data[0];
-    end
-
-    // TILES
-    for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
-      for (genvar column = 0; column < COLUMN_TILES; column++) begin : g_column
-        if (USE_NARROW) begin : g_narrow
-          fakeram7_2048x39 u_ram (
-              .rd_out (tile_read_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
-              .addr_in(tile_address),
-              .we_in  (ram_write),
-              .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .clk    (clk),
-              .ce_in  (tile_enable[row])
-          );
-        end else begin : g_wide
-          fakeram7_256x256 u_ram (
-              .rd_out (tile_read_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
-              .addr_in(tile_address),
-              .we_in  (ram_write),
-              .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .clk    (clk),
-              .ce_in  (tile_enable[row])
-          );
+          ram_read_data[bit_index] |= tile_read_data[row][bit_index] &
+              select_q[bit_index/SELECT_BITS][row];
         end
       end
     end
-
-    assign ram_read_data = selected_read_data[WIDTH-1:0];
 
   end
 

@@ -24,29 +24,32 @@ module erd_sram_sp_chk #(
   assert property (@(posedge clk) ram_enable |-> int'(ram_address) < DEPTH);
 
   // READ DATA HOLD
+  // Read data changes only two cycles after a read.
   read_hold_a :
-  assert property (@(posedge clk) !ram_read |=> $stable(ram_read_data));
+  assert property (@(posedge clk) !ram_read |-> ##2 $stable(ram_read_data));
 
   // SCOREBOARD
   logic [WIDTH-1:0] written_rows[int];
-  // read of a written row last cycle
-  logic expected_valid_q;
-  logic [WIDTH-1:0] expected_data_q;
+  // read of a written row, one and two cycles ago
+  logic [1:0] expected_valid_q;
+  logic [1:0][WIDTH-1:0] expected_data_q;
 
   initial begin
-    expected_valid_q = 1'b0;
+    expected_valid_q = '0;
     forever begin
       @(posedge clk);
-      expected_valid_q <= 1'b0;
+      expected_valid_q[1] <= expected_valid_q[0];
+      expected_data_q[1]  <= expected_data_q[0];
+      expected_valid_q[0] <= 1'b0;
       if (ram_enable && ram_write) written_rows[int'(ram_address)] = ram_write_data;
       if (ram_read && written_rows.exists(int'(ram_address))) begin
-        expected_valid_q <= 1'b1;
-        expected_data_q  <= written_rows[int'(ram_address)];
+        expected_valid_q[0] <= 1'b1;
+        expected_data_q[0]  <= written_rows[int'(ram_address)];
       end
     end
   end
 
   read_data_a :
-  assert property (@(posedge clk) expected_valid_q |-> ram_read_data == expected_data_q);
+  assert property (@(posedge clk) expected_valid_q[1] |-> ram_read_data == expected_data_q[1]);
 
 endmodule

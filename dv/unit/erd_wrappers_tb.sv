@@ -15,10 +15,13 @@ module erd_wrappers_tb;
   localparam int SYNC_WIDTH = 4;
   localparam logic [SYNC_WIDTH-1:0] SYNC_RESET_VALUE = 4'b1010;
 
-  // flops, 256x256 tiles (4x2), 2048x39 tiles (2x3), 256x256 tiles over a partial depth (3x2)
-  localparam int RAM_COUNT = 4;
-  localparam int RAM_DEPTH[RAM_COUNT] = '{64, 1024, 4096, 600};
-  localparam int RAM_WIDTH[RAM_COUNT] = '{24, 300, 100, 300};
+  // Shapes: flops, 256x256 tiles 4x2, 2048x39 tiles 2x3, 256x256 tiles 3x2 over a partial depth,
+  // 256x256 tiles 10x1, 2048x39 tiles 2x6, and 2048x39 tiles 2x3 in groups of two macros.
+  localparam int RAM_COUNT = 7;
+  localparam int RAM_DEPTH[RAM_COUNT] = '{64, 1024, 4096, 600, 2560, 4096, 4096};
+  localparam int RAM_WIDTH[RAM_COUNT] = '{24, 300, 100, 300, 200, 200, 100};
+  localparam int RAM_GROUP[RAM_COUNT] = '{4, 4, 4, 4, 4, 4, 2};
+  localparam int RAM_BOUNDARY = 256;  // every tile row of either macro starts at a multiple
   localparam int RAM_STEPS = 4000;
   localparam int RAM_HOT_ROWS = 16;
   localparam int RAM_SEED = 2;
@@ -232,6 +235,17 @@ module erd_wrappers_tb;
   end
 
   // RAM WRAPPER
+  typedef struct {
+    bit read;
+    bit known;  // row written before, so data holds its value
+    logic [RANDOM_BITS-1:0] data;
+  } ram_expect_t;
+
+  // At each tile row boundary b: write b-1 and b, then reads and writes of both in adjacent cycles.
+  localparam int DIRECTED_STEPS = 10;
+  localparam bit DIRECTED_WRITE[DIRECTED_STEPS] = '{1, 1, 0, 1, 0, 0, 1, 0, 1, 0};
+  localparam bit DIRECTED_UPPER[DIRECTED_STEPS] = '{0, 1, 0, 1, 1, 0, 0, 1, 0, 0};
+
   for (genvar ram = 0; ram < RAM_COUNT; ram++) begin : g_ram
     localparam int DEPTH = RAM_DEPTH[ram];
     localparam int WIDTH = RAM_WIDTH[ram];
@@ -244,8 +258,9 @@ module erd_wrappers_tb;
     logic [     WIDTH-1:0] ram_read_data;
 
     erd_sram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .GROUP_MACROS(RAM_GROUP[ram])
     ) u_ram (
         .clk           (clk),
         .ram_enable    (ram_enable),
@@ -262,38 +277,65 @@ module erd_wrappers_tb;
     initial begin : ram_test
       logic [WIDTH-1:0] model[int];
       logic [ADDR_WIDTH-1:0] hot_rows[RAM_HOT_ROWS];
+      logic [ADDR_WIDTH-1:0] directed_address[$];
+      bit directed_write[$];
+      ram_expect_t in_flight[2];  // requests of the last and the second last cycle
       logic [WIDTH-1:0] expected_data;
       bit expected_known;  // expected_data holds the last read value
-      bit capture_next;  // last read hit a row never written
       bit last_was_read;
       logic [ADDR_WIDTH-1:0] last_address;
+      int boundaries;
       string name;
 
       process::self().srandom(RAM_SEED + ram);
       expected_data = '0;
       expected_known = 1'b0;
-      capture_next = 1'b0;
       last_was_read = 1'b0;
       last_address = '0;
+      in_flight[0] = '{read: 1'b0, known: 1'b0, data: '0};
+      in_flight[1] = in_flight[0];
       name = $sformatf("ram %0dx%0d", DEPTH, WIDTH);
-      foreach (hot_rows[row]) hot_rows[row] = random_address();
+
+      // directed steps at every tile row boundary, which includes every group boundary
+      boundaries = 0;
+      for (int boundary = RAM_BOUNDARY; boundary < DEPTH; boundary += RAM_BOUNDARY) begin
+        boundaries++;
+        for (int step = 0; step < DIRECTED_STEPS; step++) begin
+          directed_address.push_back(ADDR_WIDTH'(DIRECTED_UPPER[step] ? boundary : boundary - 1));
+          directed_write.push_back(DIRECTED_WRITE[step]);
+        end
+      end
+
+      foreach (hot_rows[row]) begin
+        hot_rows[row] = boundaries != 0 && row % 2 == 0 ?
+            ADDR_WIDTH'(RAM_BOUNDARY * (1 + $urandom_range(boundaries - 1)) - row % 4 / 2) :
+            random_address();
+      end
 
       for (int step = 0; step < RAM_STEPS; step++) begin
         @(negedge clk);
 
-        // read data, fresh or held
-        if (capture_next) begin
+        // read data of the request two cycles back, or the value held since the last read
+        if (in_flight[1].read && in_flight[1].known) begin
+          expected_data  = WIDTH'(in_flight[1].data);
+          expected_known = 1'b1;
+        end else if (in_flight[1].read) begin
           expected_data  = ram_read_data;
           expected_known = 1'b1;
-          capture_next   = 1'b0;
-        end else if (expected_known) begin
-          check(ram_read_data == expected_data, $sformatf(
-                "%s read data %h, expected %h", name, ram_read_data, expected_data));
         end
+        if (expected_known) begin
+          check(ram_read_data == expected_data, $sformatf(
+                "%s step %0d read data %h, expected %h", name, step, ram_read_data, expected_data));
+        end
+        in_flight[1]   = in_flight[0];
 
         // next request
         ram_write_data = WIDTH'(random_bits());
-        if (last_was_read && chance(30)) begin
+        if (directed_address.size() != 0) begin
+          ram_enable  = 1'b1;
+          ram_write   = directed_write.pop_front();
+          ram_address = directed_address.pop_front();
+        end else if (last_was_read && chance(30)) begin
           ram_enable  = 1'b1;
           ram_write   = 1'b1;
           ram_address = last_address;
@@ -306,16 +348,12 @@ module erd_wrappers_tb;
         // model step
         last_was_read = ram_enable && !ram_write;
         last_address  = ram_address;
+        in_flight[0]  = '{read: last_was_read, known: 1'b0, data: '0};
         if (ram_enable && ram_write) begin
           model[int'(ram_address)] = ram_write_data;
-        end else if (ram_enable) begin
-          if (model.exists(int'(ram_address))) begin
-            expected_data  = model[int'(ram_address)];
-            expected_known = 1'b1;
-          end else begin
-            expected_known = 1'b0;
-            capture_next   = 1'b1;
-          end
+        end else if (ram_enable && model.exists(int'(ram_address))) begin
+          in_flight[0].known = 1'b1;
+          in_flight[0].data  = RANDOM_BITS'(model[int'(ram_address)]);
         end
       end
 
