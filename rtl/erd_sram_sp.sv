@@ -192,14 +192,20 @@ module erd_sram_sp #(
       end
     end
 
-    always_comb begin
-      ram_read_data = '0;
-      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+    for (genvar slice = 0; slice < SELECT_SLICES; slice++) begin : g_slice
+      localparam int FIRST_BIT = slice * SELECT_BITS;
+      localparam int BITS = WIDTH - FIRST_BIT < SELECT_BITS ? WIDTH - FIRST_BIT : SELECT_BITS;
+
+      logic [BITS-1:0] slice_data;
+
+      always_comb begin
+        slice_data = '0;
         for (int row = 0; row < ROW_TILES; row++) begin
-          ram_read_data[bit_index] |= tile_read_data[row][bit_index] &
-              select_q[bit_index/SELECT_BITS][row];
+          slice_data |= tile_read_data[row][FIRST_BIT+:BITS] & {BITS{select_q[slice][row]}};
         end
       end
+
+      assign ram_read_data[FIRST_BIT+:BITS] = slice_data;
     end
 
   end
