@@ -132,6 +132,8 @@ module erd_sram_sp #(
         logic [      DATA_BITS-1:0] write_data_q;
         logic [    GROUP_WIDTH-1:0] tile_write_data;
 
+        // Kept, or synthesis merges the copies of every group back into one.
+        (* keep *)
         always_ff @(posedge clk) begin
           for (int row = 0; row < ROWS; row++) begin
             enable_q[row] <= ram_enable && request_row == ROW_WIDTH'(FIRST_ROW + row);
@@ -183,9 +185,11 @@ module erd_sram_sp #(
 
     // ROW SELECT
     // Loaded when a read reaches the tiles, so it names the row whose output is read next cycle.
-    // It is not reset because read data has no meaning before the first read.
+    // It is not reset because read data has no meaning before the first read. The slices are kept
+    // apart in synthesis like the groups.
     logic [SELECT_SLICES-1:0][ROW_TILES-1:0] select_q;
 
+    (* keep *)
     always_ff @(posedge clk) begin
       if (read_q) begin
         for (int slice = 0; slice < SELECT_SLICES; slice++) select_q[slice] <= read_row_q;
