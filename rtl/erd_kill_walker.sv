@@ -38,9 +38,8 @@ module erd_kill_walker
 
   // The last order that sampled the kill bits clear arrived at the latest in the cycle before the
   // kill and applies in round W+4 of its window. A visit taken at the end of window V applies in
-  // round V+4 and returns at L5, phase 1 of V+5. Once five window ends have passed after the kill,
-  // every result still to come is of a visit that applied after that order, or in its round after
-  // it, so the lap may start.
+  // round V+4 and returns at L5, phase 1 of V+5. Five window ends after the kill, every result
+  // still to come is of a visit that applied after that order, so the lap can begin.
   localparam int QUIET_WINDOWS = 5;
   localparam int QUIET_WIDTH = $clog2(QUIET_WINDOWS + 1);
 
