@@ -295,7 +295,6 @@ module erd_gate
   erd_ref_tables u_ref_tables (
       .clk                            (clk),
       .rst_n                          (gate_rst_n),
-      .ingress_all_phase_q            (ingress_all_phase_q),
       .ingress_all_order_w1           (ingress_all_order_w1),
       .ingress_all_report_w1          (ingress_all_report_w1),
       .regs_all_init_active_q         (regs_all_init_active_q),
@@ -310,7 +309,6 @@ module erd_gate
   erd_ref_price u_ref_price (
       .clk                   (clk),
       .rst_n                 (gate_rst_n),
-      .ingress_all_phase_q   (ingress_all_phase_q),
       .ingress_all_order_w1  (ingress_all_order_w1),
       .ingress_price_valid_q (ingress_price_valid_q),
       .ingress_price_beat_q  (ingress_price_beat_q),

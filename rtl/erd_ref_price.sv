@@ -5,7 +5,6 @@ module erd_ref_price
     input logic clk,
     input logic rst_n,
 
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
     input lane_t ingress_all_order_w1,
 
     // FEED
@@ -27,14 +26,31 @@ module erd_ref_price
   localparam logic [INSTRUMENT_FIELD_WIDTH-1:0] INSTRUMENT_LIMIT =
       INSTRUMENT_FIELD_WIDTH'(INSTRUMENTS);
 
-  // SLOTS
-  logic slot_order;
-  logic slot_register;
-  logic slot_feed;
+  localparam int unsigned READ_LATENCY = 2;  // RAM request to read data
 
-  assign slot_order = ingress_all_phase_q == PHASE_ORDER_READ;
-  assign slot_register = ingress_all_phase_q == PHASE_REPORT_READ;
-  assign slot_feed = ingress_all_phase_q == PHASE_REPORT_WRITE;
+  // SLOTS
+  // Every RAM read returns two cycles after its request. Register commands are issued at phase 0,
+  // one cycle ahead of their done, and the order reads at phase 1 for its row at phase 3.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PHASE_WIDTH-1:0] phase;  // for the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  logic [     PHASES-1:0] phase_one_hot;
+  logic                   phase_0;  // commands, feed beats of phase 3
+  logic                   phase_1;  // order read
+  logic                   phase_2;  // forward decision
+  logic                   phase_3;  // landing write, order row published
+
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase_q        (phase),
+      .phase_one_hot_q(phase_one_hot)
+  );
+
+  assign phase_0 = phase_one_hot[PHASE_ORDER_READ];
+  assign phase_1 = phase_one_hot[PHASE_REPORT_READ];
+  assign phase_2 = phase_one_hot[PHASE_ORDER_WRITE];
+  assign phase_3 = phase_one_hot[PHASE_REPORT_WRITE];
 
   // FEED BEAT
   // verilator lint_off UNUSEDSIGNAL
@@ -72,8 +88,8 @@ module erd_ref_price
   logic                                  feed_to_arriving;
   logic                                  feed_to_landing;
 
-  assign feed_to_arriving = feed_usable && !slot_order && !slot_feed;
-  assign feed_to_landing  = feed_usable && (slot_order || slot_feed);
+  assign feed_to_arriving = feed_usable && !phase_0 && !phase_3;
+  assign feed_to_landing  = feed_usable && (phase_0 || phase_3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,10 +97,10 @@ module erd_ref_price
       landing_valid_q  <= 1'b0;
     end else begin
       if (feed_to_arriving) arriving_valid_q <= 1'b1;
-      else if (slot_feed) arriving_valid_q <= 1'b0;
+      else if (phase_3) arriving_valid_q <= 1'b0;
 
       if (feed_to_landing) landing_valid_q <= 1'b1;
-      else if (slot_feed) landing_valid_q <= arriving_valid_q;
+      else if (phase_3) landing_valid_q <= arriving_valid_q;
     end
   end
 
@@ -99,7 +115,7 @@ module erd_ref_price
       landing_instrument_q <= feed_beat.instrument[INSTRUMENT_INDEX_WIDTH-1:0];
       landing_phase_q <= ingress_price_phase_q;
       landing_row_q <= feed_row;
-    end else if (slot_feed) begin
+    end else if (phase_3) begin
       landing_instrument_q <= arriving_instrument_q;
       landing_phase_q <= arriving_phase_q;
       landing_row_q <= arriving_row_q;
@@ -111,17 +127,20 @@ module erd_ref_price
   table_request_t request;  // row and data above this table's width unused
   // verilator lint_on UNUSEDSIGNAL
   logic command_pending_q;
-  logic command_execute;
+  logic command_ours;
   logic command_read;
+  logic command_issue;
 
   assign request = regs_tables_request;
+  assign command_ours = request.table_id == TABLE_REF_PRICE;
   assign command_read = request.command == COMMAND_READ;
-  assign command_execute = command_pending_q && slot_register && !regs_all_init_active_q;
+  assign command_issue = (command_pending_q || (request.valid && command_ours)) && phase_0 &&
+      !regs_all_init_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) command_pending_q <= 1'b0;
-    else if (request.valid && request.table_id == TABLE_REF_PRICE) command_pending_q <= 1'b1;
-    else if (command_execute) command_pending_q <= 1'b0;
+    else if (command_issue) command_pending_q <= 1'b0;
+    else if (request.valid && command_ours) command_pending_q <= 1'b1;
   end
 
   // PRICE RAM
@@ -149,14 +168,14 @@ module erd_ref_price
       price_enable  = 32'(regs_all_init_row_q) < INSTRUMENTS;
       price_write   = 1'b1;
       price_address = INSTRUMENT_INDEX_WIDTH'(regs_all_init_row_q);
-    end else if (slot_order) begin
-      price_enable = order_read;
-    end else if (slot_register) begin
-      price_enable = command_execute;
+    end else if (phase_0) begin
+      price_enable = command_issue;
       price_write = !command_read;
       price_address = request.row[INSTRUMENT_INDEX_WIDTH-1:0];
       price_write_data = request.data[REF_ROW_WIDTH-1:0];
-    end else if (slot_feed) begin
+    end else if (phase_1) begin
+      price_enable = order_read;
+    end else if (phase_3) begin
       price_enable = landing_valid_q;
       price_write = 1'b1;
       price_address = landing_instrument_q;
@@ -177,39 +196,45 @@ module erd_ref_price
   );
 
   // ORDER LANE
-  // A beat accepted in the same cycle as the order's first beat is not forwarded.
-  logic order_read_q;
-  logic forward;
-  ref_row_t order_hold_q;
-
-  assign forward = landing_valid_q && landing_instrument_q == order_instrument &&
-      landing_phase_q < order_lane.arrival_phase;
+  // The landing stage holds the beat of the order's own window from phase 1 to phase 3, so the
+  // forward decision is registered at phase 2 and only selects at phase 3. A beat accepted in the
+  // same cycle as the order's first beat is not forwarded.
+  logic forward_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) order_read_q <= 1'b0;
-    else if (slot_order) order_read_q <= order_read;
+    if (!rst_n) begin
+      forward_q <= 1'b0;
+    end else if (phase_2) begin
+      forward_q <= landing_valid_q && landing_instrument_q == order_instrument &&
+          landing_phase_q < order_lane.arrival_phase;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_register) begin
-      if (!order_read_q) order_hold_q <= '0;
-      else if (forward) order_hold_q <= landing_row_q;
-      else order_hold_q <= price_data;
+    if (phase_3) begin
+      if (!order_read) price_all_order_ref_w2 <= '0;
+      else if (forward_q) price_all_order_ref_w2 <= landing_row_q;
+      else price_all_order_ref_w2 <= price_data;
     end
-    if (slot_feed) price_all_order_ref_w2 <= order_hold_q;
   end
 
   // REGISTER READ RESPONSE
-  logic read_data_q;
+  logic [READ_LATENCY-1:0] read_issue_q;
+  logic write_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_data_q <= 1'b0;
-    else read_data_q <= command_execute && command_read;
+    if (!rst_n) begin
+      read_issue_q <= '0;
+      write_done_q <= 1'b0;
+    end else begin
+      read_issue_q <= {read_issue_q[READ_LATENCY-2:0], command_issue && command_read};
+      write_done_q <= command_issue && !command_read;
+    end
   end
 
   assign price_regs_response = '{
-          row: read_data_q ? price_data : '0,
-          done: (command_execute && !command_read) || read_data_q
+          row: read_issue_q[READ_LATENCY-1] ? price_data : '0,
+          done: write_done_q || read_issue_q[READ_LATENCY-1]
       };
 
 endmodule

@@ -10,9 +10,8 @@ module erd_staging_bank #(
     input logic rst_n,
 
     // LOOKUP
-    input  logic [LOOKUPS-1:0][ KEY_WIDTH-1:0] lookup_key,
-    output logic [LOOKUPS-1:0]                 lookup_hit,
-    output logic [LOOKUPS-1:0][SLOT_WIDTH-1:0] lookup_slot,
+    input  logic [LOOKUPS-1:0][KEY_WIDTH-1:0] lookup_key,
+    output logic [LOOKUPS-1:0][     ROWS-1:0] lookup_match_q, // one-hot or zero, a cycle later
 
     // FILL
     input logic                 insert_valid,  // key goes to slot fill_count
@@ -61,19 +60,22 @@ module erd_staging_bank #(
   assign read_key = key_q[read_slot];
 
   // LOOKUP
-  // A key is inserted only when it misses, so at most one slot matches.
-  for (genvar port = 0; port < LOOKUPS; port++) begin : g_lookup
-    logic [ROWS-1:0] match;
+  // A key is inserted only when it misses, so at most one slot matches. The match is registered
+  // and the owner turns it into a slot in the next cycle, because compare and select do not fit
+  // one cycle together.
+  logic [LOOKUPS-1:0][ROWS-1:0] match;
 
-    always_comb begin
-      lookup_slot[port] = '0;
+  always_comb begin
+    for (int port = 0; port < LOOKUPS; port++) begin
       for (int slot = 0; slot < ROWS; slot++) begin
-        match[slot] = valid_q[slot] && key_q[slot] == lookup_key[port];
-        if (match[slot]) lookup_slot[port] |= SLOT_WIDTH'(slot);
+        match[port][slot] = valid_q[slot] && key_q[slot] == lookup_key[port];
       end
     end
+  end
 
-    assign lookup_hit[port] = |match;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lookup_match_q <= '0;
+    else lookup_match_q <= match;
   end
 
 endmodule

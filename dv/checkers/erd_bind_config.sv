@@ -33,12 +33,13 @@ bind erd_regs erd_regs_chk u_erd_regs_chk (
 bind erd_ref_tables erd_ref_tables_chk u_erd_ref_tables_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .ingress_all_phase_q      (ingress_all_phase_q),
+    .phase                    (phase),
     .regs_all_init_active_q   (regs_all_init_active_q),
     .regs_all_init_row_q      (regs_all_init_row_q),
     .regs_tables_request      (regs_tables_request),
     .tables_regs_response     (tables_regs_response),
     .bank_fill_count          (bank_fill_count),
+    .bank_match_q             (bank_match_q),
     .instrument_enable        (instrument_enable),
     .instrument_write         (instrument_write),
     .instrument_address       (instrument_address),
@@ -54,7 +55,7 @@ bind erd_ref_tables erd_ref_tables_chk u_erd_ref_tables_chk (
 bind erd_ref_price erd_ref_price_chk u_erd_ref_price_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .ingress_all_phase_q   (ingress_all_phase_q),
+    .phase                 (phase),
     .regs_all_init_active_q(regs_all_init_active_q),
     .regs_all_init_row_q   (regs_all_init_row_q),
     .ingress_price_valid_q (ingress_price_valid_q),

@@ -5,7 +5,7 @@ module erd_ref_price_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input logic [PHASE_WIDTH-1:0] phase,
     input logic regs_all_init_active_q,
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
     input logic ingress_price_valid_q,
@@ -33,15 +33,15 @@ module erd_ref_price_chk
   // and at most one beat per window.
   feed_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_price_valid_q |-> ingress_price_phase_q == ingress_all_phase_q - 1'b1);
+      ingress_price_valid_q |-> ingress_price_phase_q == phase - 1'b1);
   one_arriving_a :
   assert property (@(posedge clk) disable iff (!rst_n) feed_to_arriving |-> !arriving_valid_q);
   one_landing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      feed_to_landing && ingress_all_phase_q == PHASE_ORDER_READ |-> !landing_valid_q);
+      feed_to_landing && phase == PHASE_ORDER_READ |-> !landing_valid_q);
   landing_arriving_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      feed_to_landing && ingress_all_phase_q == PHASE_REPORT_WRITE |-> !arriving_valid_q);
+      feed_to_landing && phase == PHASE_REPORT_WRITE |-> !arriving_valid_q);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -3,12 +3,13 @@ module erd_ref_tables_chk
   import erd_pkg::*;
 #(
     parameter int unsigned BANKS = 2,
+    parameter int unsigned LOOKUPS = 2,
     localparam int unsigned COUNT_WIDTH = $clog2(STAGING_ROWS) + 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input logic [PHASE_WIDTH-1:0] phase,
     input logic regs_all_init_active_q,
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
     // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
@@ -16,6 +17,7 @@ module erd_ref_tables_chk
     input table_response_t tables_regs_response,
     // verilator lint_on UNUSEDSIGNAL
     input logic [BANKS-1:0][COUNT_WIDTH-1:0] bank_fill_count,
+    input logic [BANKS-1:0][LOOKUPS-1:0][STAGING_ROWS-1:0] bank_match_q,
 
     input logic instrument_enable,
     input logic instrument_write,
@@ -43,9 +45,26 @@ module erd_ref_tables_chk
         bank_fill_count[bank] <= COUNT_WIDTH'(STAGING_ROWS));
   end
 
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_match
+    for (genvar port = 0; port < LOOKUPS; port++) begin : g_port
+      one_match_a :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_match_q[bank][port]));
+    end
+  end
+
   commit_drained_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_tables_request.commit |-> !tables_regs_response.draining);
+
+  // COMMAND KEY
+  // Reads and stages compare their key in the cycle before valid, so row and table must not
+  // change there.
+  key_before_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tables_request.valid |-> $stable(
+      regs_tables_request.row
+  ) && $stable(
+      regs_tables_request.table_id
+  ));
 
   // INIT
   // While init runs every table write is the empty row of the init row, and staging is idle.
@@ -61,14 +80,16 @@ module erd_ref_tables_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_all_init_active_q |-> !instrument_staging_enable && !account_staging_enable);
 
-  // WRITE SLOT
+  // WRITE SLOTS
+  // Register writes go in at phase 2 and drained rows at phase 3.
   instrument_write_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       !regs_all_init_active_q && instrument_table_write |->
-      ingress_all_phase_q == PHASE_ORDER_WRITE);
+      phase inside {PHASE_ORDER_WRITE, PHASE_REPORT_WRITE});
   account_write_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !regs_all_init_active_q && account_table_write |-> ingress_all_phase_q == PHASE_ORDER_WRITE);
+      !regs_all_init_active_q && account_table_write |->
+      phase inside {PHASE_ORDER_WRITE, PHASE_REPORT_WRITE});
   // verilator lint_on SYNCASYNCNET
 
 endmodule
