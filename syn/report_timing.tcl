@@ -86,29 +86,19 @@ proc report_view {title} {
   return $violations
 }
 
-set violations [report_view "all paths"]
+set violations [report_view "all paths as synthesized"]
 
-# LOGIC VIEW
-# Nets over their driver's capacitance limit are buffered only at placement. Their drivers are cut
-# here so that the second view lists the paths that are long in logic rather than in load.
+# LOADS
+# Listed only, never disabled. A path that fails through a large load is fixed in the RTL.
 with_output_to_variable capacitance_report {
   report_check_types -max_capacitance -violators
 }
-set overloaded {}
-foreach line [split $capacitance_report "\n"] {
-  if {[regexp {^(\S+)\s+\S+\s+\S+\s+\S+\s+\(VIOLATED\)} $line -> pin_name]} {
-    lappend overloaded [sta::find_pin $pin_name]
-  }
-}
-puts "\n[llength $overloaded] drivers over their capacitance limit, worst 20:"
-puts [join [lrange [lsearch -all -inline -not [split $capacitance_report "\n"] ""] 0 22] "\n"]
-if {[llength $overloaded] > 0} {
-  set_disable_timing $overloaded
-  set violations [report_view "paths through no overloaded net"]
-}
+set capacitance_lines [lsearch -all -inline -not [split $capacitance_report "\n"] ""]
+set overloaded [llength [lsearch -all -regexp $capacitance_lines {\(VIOLATED\)}]]
+puts "\n$overloaded drivers over their capacitance limit, worst 20:"
+puts [join [lrange $capacitance_lines 0 22] "\n"]
 
 # VERDICT
-# The last view decides, because the overloaded nets of the first are buffered at placement.
 if {$violations > 0} {
   puts "\nsetup FAILED at $violations endpoints"
   exit 1
