@@ -70,7 +70,7 @@ bind erd_gate erd_cover u_erd_cover (
     .refill_minuend            (u_rate_kill.u_token_buckets.elapsed_minuend),
     .refill_subtrahend         (u_rate_kill.u_token_buckets.elapsed_subtrahend),
     .refill_elapsed            (u_rate_kill.u_token_buckets.elapsed_full),
-    .account_bucket_checked_a0 (u_exposure.checked_a0),
-    .account_bucket_writes_a0  (u_exposure.writes_bucket_a0),
-    .account_level_kept_a0     (u_exposure.level_kept_a0)
+    .account_bucket_checked_l1 (u_exposure.phase[1] && u_exposure.order_moves),
+    .account_bucket_writes_l1  (u_exposure.writes_bucket),
+    .account_level_kept_l1     (u_exposure.level_kept)
 );

@@ -1,41 +1,42 @@
-bind erd_position_table erd_exposure_chk #(
+bind erd_exposure erd_exposure_chk #(
     .WAYS_USED  (WAYS),
     .INDEX_WIDTH(POSITION_SET_WIDTH),
     .ROW_WIDTH  (POSITION_ENTRY_WIDTH)
-) u_erd_exposure_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .phase          (phase),
-    .init_active    (init_active),
-    .apply_valid_a1 (apply_valid_a1),
-    .apply_report_a1(apply_report_a1),
-    .push_valid_a1  (push_valid_a1),
-    .push_index     (apply_set_q),
-    .push_way       (apply_way_q),
-    .push_row       (post_row_a1),
-    .ram_enable     (bank_enable),
-    .ram_write      (bank_write),
-    .ram_address    (bank_address),
-    .ram_write_data (bank_write_row)
+) u_erd_position_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .init_active   (regs_all_init_active_q),
+    .push_valid    (u_position_table.push_valid),
+    .push_index    (u_position_table.push_set),
+    .push_way      (u_position_table.push_way),
+    .push_row      (u_position_table.push_row),
+    .ram_enable    (u_position_table.bank_enable),
+    .ram_write     (u_position_table.bank_write),
+    .ram_address   (u_position_table.bank_address),
+    .ram_write_data(u_position_table.bank_write_row),
+    .keyed         ({ingress_all_report_w4.kind == EVENT_REPORT,
+                     ingress_all_order_w4.kind == EVENT_ORDER}),
+    .resolve_match ({u_position_table.g_resolve[1].match, u_position_table.g_resolve[0].match})
 );
 
-bind erd_account_state erd_exposure_chk #(
+bind erd_exposure erd_exposure_chk #(
     .WAYS_USED  (1),
     .INDEX_WIDTH(ACCOUNT_INDEX_WIDTH),
     .ROW_WIDTH  (ACCOUNT_STATE_WIDTH)
-) u_erd_exposure_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .phase          (phase),
-    .init_active    (init_active),
-    .apply_valid_a1 (apply_valid_a1),
-    .apply_report_a1(apply_report_a1),
-    .push_valid_a1  (push_valid_a1),
-    .push_index     (apply_index_q),
-    .push_way       (ONLY_WAY),
-    .push_row       (post_row_a1),
-    .ram_enable     (ram_enable),
-    .ram_write      (ram_write),
-    .ram_address    (ram_address),
-    .ram_write_data (ram_write_row)
+) u_erd_account_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .init_active   (regs_all_init_active_q),
+    .push_valid    (u_account_state.push_valid),
+    .push_index    (u_account_state.push_index),
+    .push_way      (u_account_state.push_way),
+    .push_row      (u_account_state.push_row),
+    .ram_enable    (u_account_state.ram_enable),
+    .ram_write     (u_account_state.ram_write),
+    .ram_address   (u_account_state.ram_address),
+    .ram_write_data(u_account_state.ram_write_row),
+    .keyed         ('0),
+    .resolve_match ('0)
 );

@@ -1,137 +1,98 @@
 module erd_exposure_chk
   import erd_pkg::*;
 #(
-    parameter int WAYS_USED   = 1,
+    parameter int WAYS_USED = 1,
     parameter int INDEX_WIDTH = ACCOUNT_INDEX_WIDTH,
-    parameter int ROW_WIDTH   = ACCOUNT_STATE_WIDTH
+    parameter int ROW_WIDTH = ACCOUNT_STATE_WIDTH,
+    localparam int LANES = 2,
+    localparam int WAY_SELECT_WIDTH = WAYS_USED > 1 ? $clog2(WAYS_USED) : 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [PHASE_WIDTH-1:0] phase,
-    input logic                   init_active,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [PHASES-1:0] phase,
+    input logic              init_active,
 
-    // pushes at a1
-    input logic                   apply_valid_a1,
-    input logic                   apply_report_a1,
-    input logic                   push_valid_a1,
-    input logic [INDEX_WIDTH-1:0] push_index,
-    input logic [  WAY_WIDTH-1:0] push_way,
-    input logic [  ROW_WIDTH-1:0] push_row,
+    // HISTORY
+    input logic [LANES-1:0]                       push_valid,
+    input logic [LANES-1:0][     INDEX_WIDTH-1:0] push_index,
+    input logic [LANES-1:0][WAY_SELECT_WIDTH-1:0] push_way,
+    input logic [LANES-1:0][       ROW_WIDTH-1:0] push_row,
 
-    // array port
+    // ARRAY
     input logic [  WAYS_USED-1:0] ram_enable,
     input logic                   ram_write,
     input logic [INDEX_WIDTH-1:0] ram_address,
-    input logic [  ROW_WIDTH-1:0] ram_write_data
+    input logic [  ROW_WIDTH-1:0] ram_write_data,
+
+    // VIEWS
+    input logic [LANES-1:0]                keyed,
+    input logic [LANES-1:0][WAYS_USED-1:0] resolve_match
 );
 
-  localparam int LANES = 2;
+  // PUSHES OF THE LAST L4
+  logic [LANES-1:0] pushed_q;
+  logic [LANES-1:0][INDEX_WIDTH-1:0] pushed_index_q;
+  logic [LANES-1:0][WAY_SELECT_WIDTH-1:0] pushed_way_q;
+  logic [LANES-1:0][ROW_WIDTH-1:0] pushed_row_q;
 
-  typedef struct {
-    longint window;
-    longint sequence_number;
-    logic [INDEX_WIDTH-1:0] index;
-    logic [WAY_WIDTH-1:0] way;
-    logic [ROW_WIDTH-1:0] row;
-  } push_record_t;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+    end else if (phase[0]) begin
+      pushed_q       <= push_valid;
+      pushed_index_q <= push_index;
+      pushed_way_q   <= push_way;
+      pushed_row_q   <= push_row;
+    end
+  end
 
-  logic [WAYS_USED-1:0] write_ways;
+  // WRITE
   logic write_fire;
-  logic [WAY_WIDTH-1:0] write_way;
+  logic [WAY_SELECT_WIDTH-1:0] write_way;
+  logic write_pushed;
 
-  assign write_ways = ram_write ? ram_enable : '0;
-  assign write_fire = !init_active && write_ways != '0;
+  assign write_fire = ram_write && !init_active && ram_enable != '0;
 
   always_comb begin
     write_way = '0;
     for (int way = 0; way < WAYS_USED; way++) begin
-      if (write_ways[way]) write_way = WAY_WIDTH'(way);
+      if (ram_enable[way]) write_way = WAY_SELECT_WIDTH'(way);
+    end
+    write_pushed = 1'b0;
+    for (int port = 0; port < LANES; port++) begin
+      if (pushed_q[port] && pushed_index_q[port] == ram_address && pushed_way_q[port] == write_way
+          && pushed_row_q[port] == ram_write_data) begin
+        write_pushed = 1'b1;
+      end
     end
   end
 
-  // KNOWN CONTROLS
-  control_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {phase, init_active, apply_valid_a1, push_valid_a1, ram_enable}
-  ));
+  // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
 
-  // SLOTS
-  // One push per applied event, in its a1 cycle, and array writes only in the two write slots.
-  push_in_a1_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid_a1 |-> apply_valid_a1 && phase[0]);
+  phase_one_hot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(phase));
+  one_way_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> $onehot(ram_enable));
   write_slot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> phase[1]);
-  one_way_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_active |-> $onehot0(write_ways));
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> phase[2] || phase[3]);
+  push_in_l4_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid != '0 |-> phase[0]);
+  push_ways_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid == '1 |-> push_index[0] != push_index[1] || push_way[0] != push_way[1]);
 
-  // SCOREBOARD
-  // Every push comes due in the next round at its lane's write slot. It must land then, unless a
-  // younger push to the same row and way already exists, and no landing may be older than one
-  // that already landed there.
-  longint push_count;
-  longint window_count;
-  push_record_t lane_queue[LANES][$];
-  localparam int LOCATIONS = 2 ** (INDEX_WIDTH + WAY_WIDTH);
+  // Every write-back is one of the round's pushed images, so the array never takes a row that
+  // the history did not forward.
+  write_is_pushed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> write_pushed);
 
-  // sequence numbers start at 1, so 0 means none yet
-  longint youngest_push[LOCATIONS];
-  longint youngest_landing[LOCATIONS];
-
-  logic due_valid;
-  logic due_expected;
-  logic write_matches;
-  logic landing_in_order;
-  logic write_was_due;
-  logic stale_push;
-  push_record_t due;
-
-  // The slot lane is phase bit 0, the order lane at phase 2 and the report lane at phase 3.
-  always_comb begin
-    due = '{default: 0};
-    if (lane_queue[phase[0]].size() != 0) due = lane_queue[phase[0]][0];
-    due_valid = phase[1] && lane_queue[phase[0]].size() != 0 && due.window == window_count - 1;
-    stale_push = lane_queue[phase[0]].size() != 0 && due.window < window_count - 1;
-    due_expected = due_valid && youngest_push[{due.index, due.way}] == due.sequence_number;
-    write_was_due = due_valid;
-    write_matches = due_valid && ram_address == due.index && write_way == due.way
-        && ram_write_data == due.row;
-    landing_in_order = youngest_landing[{ram_address, write_way}] < due.sequence_number;
+  // UNIQUE KEYS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    unique_in_round_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase[0] && keyed[lane] |-> $onehot0(resolve_match[lane]));
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_count   <= 0;
-      window_count <= 0;
-      for (int lane = 0; lane < LANES; lane++) lane_queue[lane].delete();
-      for (int location = 0; location < LOCATIONS; location++) begin
-        youngest_push[location]    <= 0;
-        youngest_landing[location] <= 0;
-      end
-    end else begin
-      if (write_fire && write_matches) begin
-        youngest_landing[{ram_address, write_way}] <= due.sequence_number;
-      end
-      if (due_valid) void'(lane_queue[phase[0]].pop_front());
-      if (push_valid_a1 && apply_valid_a1) begin
-        push_count <= push_count + 1;
-        lane_queue[apply_report_a1].push_back('{window_count, push_count + 1, push_index, push_way,
-                                              push_row});
-        youngest_push[{push_index, push_way}] <= push_count + 1;
-      end
-      if (phase == PHASE_REPORT_WRITE) window_count <= window_count + 1;
-    end
-  end
-
-  // At most one landing per event, only for a due push, with its own row.
-  no_stale_push_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !stale_push);
-  write_due_a :
-  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> write_was_due && write_matches);
-  write_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> landing_in_order);
-  write_taken_a :
-  assert property (@(posedge clk) disable iff (!rst_n) due_expected |-> write_fire);
-  write_dropped_a :
-  assert property (@(posedge clk) disable iff (!rst_n) due_valid && !due_expected |-> !write_fire);
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
