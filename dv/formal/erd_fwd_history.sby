@@ -1,16 +1,12 @@
-[tasks]
-port0
-port1
-
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-port0: read_slang erd_pkg.sv erd_fwd_history.sv erd_fwd_history_prop.sv --top erd_fwd_history_prop -G DEPTH=4 -G CHECK_PORT=0
-port1: read_slang erd_pkg.sv erd_fwd_history.sv erd_fwd_history_prop.sv --top erd_fwd_history_prop -G DEPTH=4 -G CHECK_PORT=1
+read_slang erd_pkg.sv erd_fwd_history.sv erd_fwd_history_prop.sv --top erd_fwd_history_prop -G DEPTH=4
 prep -top erd_fwd_history_prop
 
 [files]

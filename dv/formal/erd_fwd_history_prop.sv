@@ -5,7 +5,6 @@ module erd_fwd_history_prop
     parameter int ROW_WIDTH = 4,
     parameter int WAYS_USED = WAYS,
     parameter int DEPTH = 4,
-    parameter int CHECK_PORT = 0,  // lookup port whose answers are asserted
     localparam int PORTS = 2,
     localparam int WAY_SELECT_WIDTH = WAYS_USED > 1 ? $clog2(WAYS_USED) : 1,
     localparam int AGE_WIDTH = $clog2(DEPTH + 3)
@@ -107,10 +106,40 @@ module erd_fwd_history_prop
   // LOOKUP, both ports
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     always_comb begin
-      if (checking && port == CHECK_PORT && lookup_index[port] == tracked_index) begin
+      if (checking && lookup_index[port] == tracked_index) begin
         lookup_hit_a : assert (lookup_hit[port][tracked_way] == tracked_in_ring);
         lookup_row_a : assert (!tracked_in_ring || lookup_row[port][tracked_way] == tracked_row_q);
       end
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // These tie the ring's slots to the tracked age so that k-induction closes in a few steps. The
+  // tracked push sits exactly age slots below the newest one, and no newer slot, and no slot at
+  // all once it has left the ring, holds its index and way.
+  localparam int SLOT_WIDTH = $clog2(DEPTH);
+
+  logic [SLOT_WIDTH-1:0] tracked_slot;
+
+  assign tracked_slot = u_history.write_slot_q - SLOT_WIDTH'(1) - SLOT_WIDTH'(tracked_age_q);
+
+  always_comb begin
+    if (checking) begin
+      if (tracked_in_ring) begin
+        assert (u_history.entry_valid_q[tracked_slot]);
+        assert (u_history.entry_index_q[tracked_slot] == tracked_index);
+        assert (u_history.entry_way_q[tracked_slot] == tracked_way);
+        assert (u_history.entry_row_q[tracked_slot] == tracked_row_q);
+      end
+      for (int age = 0; age < DEPTH; age++) begin
+        logic [SLOT_WIDTH-1:0] slot;
+        slot = u_history.write_slot_q - SLOT_WIDTH'(1) - SLOT_WIDTH'(age);
+        if (!tracked_in_ring || AGE_WIDTH'(age) < tracked_age_q) begin
+          assert (!(u_history.entry_valid_q[slot] && u_history.entry_index_q[slot] == tracked_index
+              && u_history.entry_way_q[slot] == tracked_way));
+        end
+      end
+      assert (tracked_age_q <= AGE_LIMIT + AGE_WIDTH'(1));
     end
   end
 
