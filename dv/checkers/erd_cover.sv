@@ -88,9 +88,9 @@ module erd_cover
     input logic [       TOD_WIDTH-1:0] refill_minuend,
     input logic [       TOD_WIDTH-1:0] refill_subtrahend,
     input logic [       TOD_WIDTH-1:0] refill_elapsed,
-    input logic                        account_bucket_checked_a0,
-    input logic                        account_bucket_writes_a0,
-    input logic [     TOKEN_WIDTH-1:0] account_level_kept_a0
+    input logic                        account_bucket_checked_l1,
+    input logic                        account_bucket_writes_l1,
+    input logic [     TOKEN_WIDTH-1:0] account_level_kept_l1
 );
 
   localparam logic [TOKEN_WIDTH-1:0] ONE_TOKEN = TOKEN_WIDTH'(1) << TOKEN_FRACTION_WIDTH;
@@ -549,11 +549,11 @@ module erd_cover
   cover_session_bucket_at_burst :
   cover property (session_bucket_l2 && session_level_sum_l2 == session_level_cap_l2);
   cover_account_bucket_one_token :
-  cover property (account_bucket_checked_a0 && account_bucket_writes_a0
-      && account_level_kept_a0 == ONE_TOKEN);
+  cover property (account_bucket_checked_l1 && account_bucket_writes_l1
+      && account_level_kept_l1 == ONE_TOKEN);
   cover_account_bucket_one_short :
-  cover property (account_bucket_checked_a0 && account_bucket_writes_a0
-      && account_level_kept_a0 == ONE_TOKEN - 1'b1);
+  cover property (account_bucket_checked_l1 && account_bucket_writes_l1
+      && account_level_kept_l1 == ONE_TOKEN - 1'b1);
   cover_refill_across_wrap :
   cover property (refill_product_valid && refill_minuend < refill_subtrahend
       && !refill_elapsed[TOD_WIDTH-1]);
