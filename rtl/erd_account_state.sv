@@ -196,8 +196,8 @@ module erd_account_state
       from_order  = writes_now[LANE_ORDER] && image_same_q[LANE_ORDER][lane];
       from_report = writes_now[LANE_REPORT] && image_same_q[LANE_REPORT][lane];
       if (from_order && from_report) begin
-        from_order  = !report_first_q;
-        from_report = report_first_q;
+        from_order  = report_first_q;
+        from_report = !report_first_q;
       end
     end
 

@@ -129,12 +129,15 @@ module erd_order_apply
   // REPORT FIRST ON THE SAME ENTRY
   // The order's reservation then starts from the report's result.
   logic report_ahead;
+  logic same_way;
   logic fill;
   logic carries_terms;
 
   assign report_ahead = report_first && shared_set;
-  assign same_entry = report_ahead && report_hit_reject && order_named && order_hit
+  // A cancel moves no reservation, so only a replace takes over the report's starting point.
+  assign same_way = report_ahead && report_hit_reject && order_named && order_hit
       && order_way == report_way;
+  assign same_entry = same_way && order_replace;
   assign fill = report_lane.event_type == REPORT_PARTIAL_FILL
       || report_lane.event_type == REPORT_FULL_FILL;
   assign carries_terms = (report_lane.event_type == REPORT_ACK
@@ -200,7 +203,7 @@ module erd_order_apply
       order_reservation.notional_increase = 1'b1;
     end else if (order_named && order_hit && order_bits.place[order_way]) begin
       order_reservation.sell = order_entry.side;
-      order_reservation.applies = !(same_entry && report_closes);
+      order_reservation.applies = !(same_way && report_closes);
       if (order_replace) begin
         order_reservation.quantity_before = live_leaves;
         order_reservation.quantity_after = quantity_up ? quantity : live_leaves;

@@ -623,7 +623,7 @@ module erd_order_table
       report_writes_q      <= image_report_writes;
       report_first_q       <= report_first;
       shared_set_q         <= shared_set;
-      order_later_q        <= ingress_all_order_w4.kind == EVENT_ORDER && !report_first;
+      order_later_q        <= ingress_all_order_w4.kind == EVENT_ORDER && report_first;
       visit_q              <= ingress_all_report_w4.kind == EVENT_VISIT;
       report_q             <= ingress_all_report_w4.kind == EVENT_REPORT;
       access_read_q        <= access_w4 && !ingress_all_report_w4.access.write;

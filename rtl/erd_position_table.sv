@@ -291,7 +291,7 @@ module erd_position_table
       order_writes_q  <= order_writes;
       report_writes_q <= report_writes;
       report_first_q  <= report_first;
-      order_later_q   <= order_writes && !report_first;
+      order_later_q   <= order_writes && report_first;
     end
   end
 

@@ -15,7 +15,8 @@ bind erd_exposure erd_exposure_chk #(
     .ram_write     (u_position_table.bank_write),
     .ram_address   (u_position_table.bank_address),
     .ram_write_data(u_position_table.bank_write_row),
-    .keyed         ({ingress_all_report_w4.kind == EVENT_REPORT,
+    .keyed         ({ingress_all_report_w4.kind == EVENT_REPORT
+        && !ingress_all_report_w4.framing_error && !ingress_all_report_w4.bad_field,
                      ingress_all_order_w4.kind == EVENT_ORDER}),
     .resolve_match ({u_position_table.g_resolve[1].match, u_position_table.g_resolve[0].match})
 );
