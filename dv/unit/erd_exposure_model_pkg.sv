@@ -135,6 +135,29 @@ package erd_exposure_model_pkg;
     logic [COID_WIDTH-1:0] client_order_id;
   } order_key_t;
 
+  // A report on one entry, apart from the tables
+  typedef struct packed {
+    logic hit;
+    logic fill;
+    logic overfill;
+    logic close;
+    logic rewalk;
+    order_entry_t after;
+    wide_t executed_added;
+    wide_t fill_release;  // f x U of the live terms
+  } report_effect_t;
+
+  function automatic bit same_key(input order_entry_t entry, input lane_t record);
+    return entry.valid && int'(record.session) < SESSIONS &&
+        entry.session == SESSION_INDEX_WIDTH'(record.session) &&
+        entry.client_order_id == record.client_order_id;
+  endfunction
+
+  function automatic bit same_place(input order_entry_t entry, input lane_t record);
+    return same_key(entry, record) && entry.account == record.account &&
+        entry.instrument == record.instrument;
+  endfunction
+
   function automatic order_result_t empty_order_result();
     order_result_t result;
     result.reason = REASON_NONE;
@@ -265,7 +288,11 @@ package erd_exposure_model_pkg;
 
     function wide_t unit_notional_of(input logic signed [PRICE_WIDTH-1:0] price,
                                      input int instrument);
-      return magnitude(price) * wide_t'(instruments[instrument].multiplier);
+      return magnitude(price) * wide_t'(multiplier_of(instrument));
+    endfunction
+
+    function logic [MULTIPLIER_WIDTH-1:0] multiplier_of(input int instrument);
+      return instrument < INSTRUMENTS ? instruments[instrument].multiplier : '0;
     endfunction
 
     function void live_keys(ref order_key_t keys[$]);
@@ -286,6 +313,107 @@ package erd_exposure_model_pkg;
       int way = find_order(key.session, key.client_order_id);
       if (way < 0) return '0;
       return orders[open_set_of(key.session, key.client_order_id)][way];
+    endfunction
+
+    // Entry named by a record's session and client order id, or an empty one.
+    function order_entry_t entry_named(input lane_t record);
+      int way;
+      if (int'(record.session) >= SESSIONS) return '0;
+      way = find_order(int'(record.session), record.client_order_id);
+      if (way < 0) return '0;
+      return orders[open_set_of(int'(record.session), record.client_order_id)][way];
+    endfunction
+
+    // ENTRY EFFECTS
+    // Entry after an accepted order. A new order builds its entry from nothing.
+    function order_entry_t order_effect(input order_entry_t entry, input lane_t order);
+      order_entry_t after = entry;
+      wide_t unit_notional = unit_notional_of(order.price, int'(order.instrument));
+      case (order.event_type)
+        ORDER_NEW: begin
+          after = '0;
+          after.valid = 1'b1;
+          after.session = SESSION_INDEX_WIDTH'(order.session);
+          after.client_order_id = order.client_order_id;
+          after.account = order.account;
+          after.instrument = order.instrument;
+          after.side = order.side == SIDE_SELL;
+          after.live.price = order.price;
+          after.live.leaves = order.quantity;
+          after.live.unit_notional = UNIT_NOTIONAL_WIDTH'(unit_notional);
+          after.live.open_notional = NOTIONAL_WIDTH'(wide_t'(order.quantity) * unit_notional);
+        end
+        ORDER_CANCEL: after.cancel_pending = 1'b1;
+        default: begin
+          after.replace_pending = 1'b1;
+          after.requested.leaves = order.quantity;
+          after.requested.open_notional = NOTIONAL_WIDTH'(wide_t'(order.quantity) * unit_notional);
+        end
+      endcase
+      return after;
+    endfunction
+
+    // A report on the entry it names, or no hit when the entry is not the report's.
+    function report_effect_t report_effect(input order_entry_t entry, input lane_t report);
+      report_effect_t effect = '0;
+      order_entry_t after = entry;
+      wide_t fill;
+      wide_t carried_unit;
+      effect.after = entry;
+      if (report.framing_error || report.bad_field || !same_place(entry, report)) return effect;
+      effect.hit   = 1'b1;
+      carried_unit = unit_notional_of(report.price, int'(report.instrument));
+      case (report.event_type)
+        REPORT_ACK: begin
+          if (report.request == ORDER_NEW) begin
+            after.acknowledged = 1'b1;
+          end else if (report.request == ORDER_REPLACE) begin
+            after.live.price = report.price;
+            after.live.leaves = report.quantity;
+            after.live.unit_notional = UNIT_NOTIONAL_WIDTH'(carried_unit);
+            after.live.open_notional = NOTIONAL_WIDTH'(wide_t'(report.quantity) * carried_unit);
+            after.replace_pending = 1'b0;
+            effect.close = report.quantity == '0;
+          end
+        end
+        REPORT_PARTIAL_FILL, REPORT_FULL_FILL: begin
+          fill = wide_t'(report.quantity);
+          effect.fill = 1'b1;
+          effect.overfill = fill > wide_t'(entry.live.leaves);
+          effect.fill_release = fill * wide_t'(entry.live.unit_notional);
+          effect.executed_added = fill * magnitude(report.price) *
+              wide_t'(multiplier_of(int'(report.instrument)));
+          if (fill >= wide_t'(entry.live.leaves)) begin
+            after.live.leaves = '0;
+            after.live.open_notional = '0;
+          end else begin
+            after.live.leaves = entry.live.leaves - report.quantity;
+            after.live.open_notional =
+                NOTIONAL_WIDTH'(wide_t'(entry.live.open_notional) - effect.fill_release);
+          end
+          effect.close = after.live.leaves == '0 && !after.replace_pending;
+        end
+        REPORT_CANCEL_ACK, REPORT_UNSOLICITED: effect.close = 1'b1;
+        REPORT_REJECT: begin
+          if (report.request == ORDER_NEW) begin
+            effect.close = 1'b1;
+          end else if (report.request == ORDER_REPLACE) begin
+            after.live.price = report.price;
+            after.live.leaves = report.quantity;
+            after.live.unit_notional = UNIT_NOTIONAL_WIDTH'(carried_unit);
+            after.live.open_notional = NOTIONAL_WIDTH'(wide_t'(report.quantity) * carried_unit);
+            after.replace_pending = 1'b0;
+            effect.close = report.quantity == '0;
+          end else begin
+            after.cancel_pending = 1'b0;
+            after.cancel_requested = 1'b0;
+            effect.rewalk = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+      effect.after = effect.close ? '0 : after;
+      return effect;
     endfunction
 
     // TOKEN BUCKET
@@ -360,7 +488,6 @@ package erd_exposure_model_pkg;
       position_entry_t position;
       account_state_t state;
       order_entry_t entry;
-      wide_t worst_long;
       wide_t credit;
       longint net;
 
@@ -415,10 +542,7 @@ package erd_exposure_model_pkg;
         result.check_position = 1'b1;
         result.check_credit   = 1'b1;
       end else if (is_replace && result.matched) begin
-        order_entry_t replaced = entry;
-        replaced.replace_pending = 1'b1;
-        replaced.requested.leaves = order.quantity;
-        replaced.requested.open_notional = NOTIONAL_WIDTH'(result.order_notional);
+        order_entry_t replaced = order_effect(entry, order);
         result.delta_quantity = longint'(reserved_quantity(replaced)) -
             longint'(reserved_quantity(entry));
         result.delta_notional = reserved_notional(replaced) - reserved_notional(entry);
@@ -472,32 +596,9 @@ package erd_exposure_model_pkg;
 
       // Effects of an accepted order
       if (result.reason == REASON_NONE) begin
-        if (is_new) begin
-          order_entry_t inserted = '0;
-          result.order_way = free_order_way(result.order_set);
-          inserted.valid = 1'b1;
-          inserted.session = SESSION_INDEX_WIDTH'(session);
-          inserted.client_order_id = order.client_order_id;
-          inserted.account = order.account;
-          inserted.instrument = order.instrument;
-          inserted.side = order.side == SIDE_SELL;
-          inserted.live.price = order.price;
-          inserted.live.leaves = order.quantity;
-          inserted.live.unit_notional = UNIT_NOTIONAL_WIDTH'(result.unit_notional);
-          inserted.live.open_notional = NOTIONAL_WIDTH'(result.order_notional);
-          orders[result.order_set][result.order_way] = inserted;
-          result.entry_after = inserted;
-        end else if (is_cancel) begin
-          entry.cancel_pending = 1'b1;
-          orders[result.order_set][result.order_way] = entry;
-          result.entry_after = entry;
-        end else begin
-          entry.replace_pending = 1'b1;
-          entry.requested.leaves = order.quantity;
-          entry.requested.open_notional = NOTIONAL_WIDTH'(result.order_notional);
-          orders[result.order_set][result.order_way] = entry;
-          result.entry_after = entry;
-        end
+        result.entry_after = order_effect(entry, order);
+        if (is_new) result.order_way = free_order_way(result.order_set);
+        orders[result.order_set][result.order_way] = result.entry_after;
         if (!is_cancel) begin
           move_position(account, instrument, result.sell, result.delta_quantity, 0,
                         result.position_set, result.position_way);
@@ -538,111 +639,51 @@ package erd_exposure_model_pkg;
     // REPORT
     function report_result_t apply_report(input lane_t report);
       report_result_t result;
-      int session = int'(report.session);
+      report_effect_t effect;
       int account = int'(report.account);
       int instrument = int'(report.instrument);
-      order_entry_t entry;
-      order_entry_t after;
-      wide_t fill;
-      wide_t unit_notional;
-      wide_t carried_unit;
-      wide_t quantity_before;
-      wide_t quantity_after;
-      wide_t notional_before;
-      wide_t notional_after;
       int position_set;
       int position_way;
+      wide_t notional_before;
+      wide_t notional_after;
 
       result = empty_report_result();
       result.figures_exact = 1'b1;
-      result.order_set = open_set_of(session, report.client_order_id);
       result.malformed = report.framing_error || report.bad_field;
-      if (result.malformed) return result;
-
-      result.order_way = find_order(session, report.client_order_id);
+      if (result.malformed || int'(report.session) >= SESSIONS) return result;
+      result.order_set = open_set_of(int'(report.session), report.client_order_id);
+      result.order_way = find_order(int'(report.session), report.client_order_id);
       if (result.order_way < 0) return result;
-      entry = orders[result.order_set][result.order_way];
-      if (entry.account != report.account || entry.instrument != report.instrument) begin
+      result.entry_before = orders[result.order_set][result.order_way];
+      effect = report_effect(result.entry_before, report);
+      if (!effect.hit) begin
         result.order_way = -1;
         return result;
       end
 
       result.hit = 1'b1;
-      result.sell = entry.side;
-      result.entry_before = entry;
+      result.overfill = effect.overfill;
+      result.close = effect.close;
+      result.rewalk = effect.rewalk;
+      result.executed_added = effect.executed_added;
+      result.fill_release = effect.fill_release;
+      result.sell = result.entry_before.side;
       result.position_set = position_set_of(account, instrument);
       result.position_way = find_position(account, instrument);
       result.position_before = position_of(account, instrument);
       result.account_before = account_states[account];
-      after = entry;
-      fill = '0;
-      unit_notional = wide_t'(entry.live.unit_notional);
-      carried_unit = unit_notional_of(report.price, instrument);
-
-      // Entry effect by report type and request
-      case (report.event_type)
-        REPORT_ACK: begin
-          if (report.request == ORDER_NEW) begin
-            after.acknowledged = 1'b1;
-          end else if (report.request == ORDER_REPLACE) begin
-            after.live.price = report.price;
-            after.live.leaves = report.quantity;
-            after.live.unit_notional = UNIT_NOTIONAL_WIDTH'(carried_unit);
-            after.live.open_notional = NOTIONAL_WIDTH'(wide_t'(report.quantity) * carried_unit);
-            after.replace_pending = 1'b0;
-            if (report.quantity == '0) result.close = 1'b1;
-          end
-        end
-        REPORT_PARTIAL_FILL, REPORT_FULL_FILL: begin
-          fill = wide_t'(report.quantity);
-          result.overfill = fill > wide_t'(entry.live.leaves);
-          result.fill_release = fill * unit_notional;
-          result.executed_added = fill * magnitude(report.price) *
-              wide_t'(instruments[instrument].multiplier);
-          if (result.overfill || fill == wide_t'(entry.live.leaves)) begin
-            after.live.leaves = '0;
-            after.live.open_notional = '0;
-          end else begin
-            after.live.leaves = entry.live.leaves - report.quantity;
-            after.live.open_notional = NOTIONAL_WIDTH'(wide_t'(entry.live.open_notional) -
-                                                       result.fill_release);
-          end
-          if (after.live.leaves == '0 && !after.replace_pending) result.close = 1'b1;
-        end
-        REPORT_CANCEL_ACK, REPORT_UNSOLICITED: result.close = 1'b1;
-        REPORT_REJECT: begin
-          if (report.request == ORDER_NEW) begin
-            result.close = 1'b1;
-          end else if (report.request == ORDER_REPLACE) begin
-            after.live.price = report.price;
-            after.live.leaves = report.quantity;
-            after.live.unit_notional = UNIT_NOTIONAL_WIDTH'(carried_unit);
-            after.live.open_notional = NOTIONAL_WIDTH'(wide_t'(report.quantity) * carried_unit);
-            after.replace_pending = 1'b0;
-            if (report.quantity == '0) result.close = 1'b1;
-          end else begin
-            after.cancel_pending = 1'b0;
-            after.cancel_requested = 1'b0;
-            result.rewalk = 1'b1;
-          end
-        end
-        default: ;
-      endcase
-      if (result.close) after = '0;
+      result.entry_after = effect.after;
+      orders[result.order_set][result.order_way] = effect.after;
 
       // Reservation change
-      quantity_before = reserved_quantity(entry);
-      notional_before = reserved_notional(entry);
-      quantity_after = reserved_quantity(after);
-      notional_after = reserved_notional(after);
-      result.delta_quantity = longint'(quantity_after) - longint'(quantity_before);
+      notional_before = reserved_notional(result.entry_before);
+      notional_after = reserved_notional(effect.after);
+      result.delta_quantity = longint'(reserved_quantity(effect.after)) -
+          longint'(reserved_quantity(result.entry_before));
       result.delta_notional = notional_after - notional_before;
-      orders[result.order_set][result.order_way] = after;
-      result.entry_after = after;
-
-      move_position(account, instrument, entry.side, result.delta_quantity, longint'(fill),
-                    position_set, position_way);
-      move_account(account, notional_before, notional_after, result.executed_added);
+      move_position(account, instrument, result.sell, result.delta_quantity,
+                    effect.fill ? longint'(report.quantity) : 0, position_set, position_way);
+      move_account(account, notional_before, notional_after, effect.executed_added);
       result.position_after = position_of(account, instrument);
       result.account_after = account_states[account];
 
@@ -656,20 +697,21 @@ package erd_exposure_model_pkg;
     endfunction
 
     // STATE TABLE ACCESS
-    function position_entry_t read_position(input int set, input int way);
-      return positions[set][way];
-    endfunction
-
-    function void write_position(input int set, input int way, input position_entry_t entry);
-      positions[set][way] = entry;
+    // A register access through the report lane. Returns the row as it stands after the access.
+    function logic [ACCOUNT_STATE_WIDTH-1:0] apply_access(
+        input lane_t record, input logic [TABLE_DATA_WORDS*32-1:0] image);
+      int row = int'(record.access.row);
+      int way = int'(record.access.way);
+      if (record.access.table_id == TABLE_POSITION) begin
+        if (record.access.write) positions[row][way] = image[POSITION_ENTRY_WIDTH-1:0];
+        return ACCOUNT_STATE_WIDTH'(positions[row][way]);
+      end
+      if (record.access.write) account_states[row] = image[ACCOUNT_STATE_WIDTH-1:0];
+      return account_states[row];
     endfunction
 
     function account_state_t read_account_state(input int account);
       return account_states[account];
-    endfunction
-
-    function void write_account_state(input int account, input account_state_t state);
-      account_states[account] = state;
     endfunction
   endclass
 

@@ -15,17 +15,23 @@ package erd_exposure_model_stim_pkg;
   localparam int ACCOUNT_SATURATION = 6;
   localparam int ACCOUNT_REPLACE = 7;  // long 16, credit 750, class 1
   localparam int ACCOUNT_WRAP = 8;  // as ACCOUNT_BUCKET
+  localparam int ACCOUNT_WRITTEN = 9;  // long 100, burst 5, no refill
+  localparam int ACCOUNT_LANES = 10;  // long 10000, credit 10000
   localparam int ACCOUNT_RANDOM_FIRST = 16;
-  localparam int ACCOUNT_RANDOM_COUNT = 8;
+  localparam int ACCOUNT_RANDOM_COUNT = 6;
+  localparam int ACCOUNT_RANDOM_TIGHT = 2;  // the last ones, with credit limits that bind often
   localparam int ACCOUNT_INVALID = 62;
 
   localparam int INSTRUMENT_PLAIN = 1;  // multiplier 1
   localparam int INSTRUMENT_TEN = 2;  // multiplier 10
   localparam int INSTRUMENT_SSR = 3;  // multiplier 1, short-sell restricted for class 1
   localparam int INSTRUMENT_WIDE = 4;  // multiplier 2^24 - 1
-  localparam int INSTRUMENT_RANDOM_FIRST = 32;
+  // Random positions spread over the sets: 32, 33, 40 and 41 fold to 2, 3, 10 and 11.
   localparam int INSTRUMENT_RANDOM_COUNT = 4;
+  localparam int INSTRUMENT_RANDOM[INSTRUMENT_RANDOM_COUNT] = '{32, 33, 40, 41};
   localparam int INSTRUMENT_SPARE_FIRST = 64;  // multiplier 1 + (i mod 7)
+
+  localparam int CREDIT_RESET_WINDOWS = 200;
 
   localparam int SESSION_DIRECTED = 1;
   localparam int SESSION_SET_FULL = 2;
@@ -41,14 +47,19 @@ package erd_exposure_model_stim_pkg;
   };
   localparam logic [TOD_WIDTH-1:0] TOD_START = 64'd1_000_000;
   localparam logic [TOD_WIDTH-1:0] TOD_PER_WINDOW = 64'd10;
+  localparam wide_t WIDE_MULTIPLIER = (wide_t'(1) << 24) - 1;
+  localparam wide_t ALL_96 = (wide_t'(1) << 96) - 1;
+  localparam logic [TOKEN_WIDTH-1:0] TOKEN = TOKEN_WIDTH'(1) << TOKEN_FRACTION_WIDTH;
+  localparam logic [TOKEN_WIDTH-1:0] TOKEN_SHORT = TOKEN - (TOKEN_WIDTH'(1) << 22);
 
-  localparam int SCENARIOS = 12;
+  localparam int SCENARIOS = 14;
 
   // STEPS
   typedef enum logic [1:0] {
     STEP_ORDER,
     STEP_REPORT,
-    STEP_READ
+    STEP_ACCESS,  // position or account state row, read or write, in the report lane
+    STEP_IDLE
   } step_kind_e;
 
   typedef struct {
@@ -59,6 +70,7 @@ package erd_exposure_model_stim_pkg;
     bit session_rate;
     bit hand_given;
     reason_e hand_reason;  // worked from the rules by hand
+    logic [TABLE_DATA_WORDS*32-1:0] write_row;
     string label;
   } step_t;
 
@@ -104,7 +116,10 @@ package erd_exposure_model_stim_pkg;
         account_row(0, big, big, CREDIT_LIMIT_MAX, 1000, RATE_FAST);
     model.accounts[ACCOUNT_REPLACE] = account_row(1, 16, 1000, 96'd750, 1000, RATE_FAST);
     model.accounts[ACCOUNT_WRAP] = account_row(0, big, big, CREDIT_LIMIT_MAX, 2, RATE_1024_NS);
+    model.accounts[ACCOUNT_WRITTEN] = account_row(0, 100, big, CREDIT_LIMIT_MAX, 5, '0);
+    model.accounts[ACCOUNT_LANES] = account_row(0, 10_000, 10_000, 96'd10_000, 1000, RATE_FAST);
     for (int index = 0; index < ACCOUNT_RANDOM_COUNT; index++) begin
+      bit tight = index >= ACCOUNT_RANDOM_COUNT - ACCOUNT_RANDOM_TIGHT;
       model.accounts[ACCOUNT_RANDOM_FIRST+index] = account_row(
           int'($urandom_range(
               0, ACCOUNT_CLASSES - 1
@@ -115,9 +130,11 @@ package erd_exposure_model_stim_pkg;
           longint'($urandom_range(
               100, 2000
           )),
-          NOTIONAL_WIDTH'($urandom_range(
-              20_000, 2_000_000
-          )),
+          tight ? NOTIONAL_WIDTH'($urandom_range(
+              2_000_000, 6_000_000
+          )) : NOTIONAL_WIDTH'($urandom_range(
+              1_000_000, 10_000_000
+          )) * 1000,
           int'($urandom_range(
               2, 8
           )),
@@ -132,8 +149,8 @@ package erd_exposure_model_stim_pkg;
     model.instruments[INSTRUMENT_SSR] = instrument_row(24'd1, 8'h02);
     model.instruments[INSTRUMENT_WIDE] = instrument_row(MULTIPLIER_MAX, 8'h00);
     for (int index = 0; index < INSTRUMENT_RANDOM_COUNT; index++) begin
-      model.instruments[INSTRUMENT_RANDOM_FIRST+index] =
-          instrument_row(MULTIPLIER_WIDTH'($urandom_range(1, 40)), 8'($urandom() & $urandom()));
+      model.instruments[INSTRUMENT_RANDOM[index]] = instrument_row(
+          MULTIPLIER_WIDTH'($urandom_range(1, 40)), 8'($urandom() & $urandom() & $urandom()));
     end
     for (int instrument = INSTRUMENT_SPARE_FIRST; instrument < INSTRUMENTS; instrument++) begin
       model.instruments[instrument] = instrument_row(MULTIPLIER_WIDTH'(1 + instrument % 7), 8'h00);
@@ -178,6 +195,7 @@ package erd_exposure_model_stim_pkg;
       step.session_rate = session_rate;
       step.hand_given = hand_given;
       step.hand_reason = hand_reason;
+      step.write_row = '0;
       step.label = label;
       steps.push_back(step);
     endfunction
@@ -867,6 +885,8 @@ package erd_exposure_model_stim_pkg;
       held = buy(ACCOUNT_CREDIT, INSTRUMENT_PLAIN, 10, 7, REASON_NONE, "report target");
       report(REPORT_ACK, ORDER_NEW, held, 0, 0, "ack new");
       report(REPORT_ACK, ORDER_CANCEL, held, 0, 0, "ack cancel changes nothing");
+      report(REPORT_PARTIAL_FILL, ORDER_NEW, held, 3, 7, "malformed fill ignored");
+      steps[$].record.bad_field = 1'b1;
       record = placed[held];
       record.instrument = INSTRUMENT_FIELD_WIDTH'(INSTRUMENT_TEN);
       report_on(record, REPORT_PARTIAL_FILL, ORDER_NEW, 3, 7, "fill naming other instrument");
@@ -887,6 +907,99 @@ package erd_exposure_model_stim_pkg;
       fill(other, 12, 7, "overfill closes");
     endfunction
 
+    // Two events of one account on two positions in one window, in both orders and on a tie.
+    function void same_account();
+      logic [COID_WIDTH-1:0] first, second, third, fifth, last;
+      first  = buy(ACCOUNT_LANES, INSTRUMENT_PLAIN, 50, 10, REASON_NONE, "lanes buy 50");
+      second = buy(ACCOUNT_LANES, INSTRUMENT_TEN, 20, 10, REASON_NONE, "lanes buy 20 at ten");
+      fill(first, 50, 12, "lanes fill above price", 0, 0);
+      void'(buy(
+          ACCOUNT_LANES,
+          INSTRUMENT_PLAIN,
+          741,
+          10,
+          REASON_CREDIT_LIMIT,
+          "lanes order sees fill",
+          1,
+          2
+      ));
+      third =
+          sell(ACCOUNT_LANES, INSTRUMENT_TEN, 5, 10, REASON_NONE, "lanes order before drop", 0, 0);
+      drop(second, "lanes drop after order", 1, 1);
+      last = buy(ACCOUNT_LANES, INSTRUMENT_PLAIN, 890, 10, REASON_NONE, "lanes credit at limit");
+      fill(third, 5, 10, "lanes tie fill", 0, 2);
+      void'(buy(
+          ACCOUNT_LANES, INSTRUMENT_PLAIN, 1, 1, REASON_CREDIT_LIMIT, "lanes tie order", 1, 2
+      ));
+      drop(last, "lanes release");
+      fifth = buy(ACCOUNT_LANES, INSTRUMENT_PLAIN, 10, 10, REASON_NONE, "lanes buy 10");
+      fill(fifth, 4, 10, "lanes fill before cancel", 0, 1);
+      cancel(fifth, REASON_NONE, "lanes cancel after fill", 1, 2);
+      report(REPORT_CANCEL_ACK, ORDER_CANCEL, fifth, 0, 0, "lanes cancel ack");
+      last =
+          buy(ACCOUNT_LANES, INSTRUMENT_PLAIN, 8860, 1, REASON_NONE, "lanes credit after cancel");
+      drop(last, "lanes release again");
+    endfunction
+
+    // Register writes of an account state row and a position, then orders on them. A written
+    // row needs the write data for four rounds, so the next access waits three windows.
+    function void state_writes();
+      account_state_t state = '0;
+      position_entry_t position = '0;
+      int set = position_set_of(ACCOUNT_WRITTEN, INSTRUMENT_PLAIN);
+      int way = WAYS - 1;
+      logic [COID_WIDTH-1:0] held;
+      for (int candidate = 0; candidate < WAYS; candidate++)
+      if (!model.positions[set][candidate].valid) way = candidate;
+      state.executed_notional = NOTIONAL_WIDTH'(ALL_96 - 10);
+      state.bucket_level = 3 * TOKEN;
+      state.bucket_time = tod;
+      access (TABLE_ACCOUNT_STATE, ACCOUNT_WRITTEN, 0, 1'b1, (TABLE_DATA_WORDS * 32)'(state),
+              "write account state");
+      idle(3);
+      position.valid = 1'b1;
+      position.account = ACCOUNT_FIELD_WIDTH'(ACCOUNT_WRITTEN);
+      position.instrument = INSTRUMENT_FIELD_WIDTH'(INSTRUMENT_PLAIN);
+      position.net = 48'sd90;
+      access (TABLE_POSITION, set, way, 1'b1, (TABLE_DATA_WORDS * 32)'(position), "write position");
+      idle(3);
+      access (TABLE_ACCOUNT_STATE, ACCOUNT_WRITTEN, 0, 1'b0, '0, "read written account");
+      access (TABLE_POSITION, set, way, 1'b0, '0, "read written position");
+      held = buy(ACCOUNT_WRITTEN, INSTRUMENT_PLAIN, 10, 1, REASON_NONE, "written order at ceiling");
+      void'(buy(ACCOUNT_WRITTEN, INSTRUMENT_PLAIN, 1, 1, REASON_LONG_LIMIT, "written long limit"));
+      void'(sell(
+          ACCOUNT_WRITTEN, INSTRUMENT_PLAIN, 1, 1, REASON_CREDIT_OVERFLOW, "written credit overflow"
+      ));
+      replace(held, 5, 1, REASON_NONE, "written replace down");
+      replace(held, 5, 1, REASON_REPLACE_PENDING, "written second replace");
+    endfunction
+
+    function void access (input table_e table_id, input int row, input int way, input bit write,
+                          input logic [TABLE_DATA_WORDS*32-1:0] image, input string label);
+      lane_t record = LANE_IDLE;
+      record.kind = EVENT_ACCESS;
+      record.access.table_id = table_id;
+      record.access.row = 24'(row);
+      record.access.way = WAY_WIDTH'(way);
+      record.access.write = write;
+      record.arrival_phase = PHASE_WIDTH'(PHASES - 1);
+      push(STEP_ACCESS, record, REASON_NONE, 0, 0, REASON_NONE, label, 0);
+      steps[$].write_row = image;
+    endfunction
+
+    function void idle(input int windows);
+      repeat (windows) push(STEP_IDLE, LANE_IDLE, REASON_NONE, 0, 0, REASON_NONE, "idle", 0);
+    endfunction
+
+    // Reads every position way and every account state row.
+    function void sweep();
+      steps.delete();
+      for (int set = 0; set < POSITION_SETS; set++)
+      for (int way = 0; way < WAYS; way++) access (TABLE_POSITION, set, way, 1'b0, '0, "sweep");
+      for (int account = 0; account < ACCOUNTS; account++)
+      access (TABLE_ACCOUNT_STATE, account, 0, 1'b0, '0, "sweep");
+    endfunction
+
     // Scenarios are built one at a time, each on the state the previous one left.
     function void build(input int index);
       steps.delete();
@@ -902,7 +1015,9 @@ package erd_exposure_model_stim_pkg;
         8: replace_deltas();
         9: token_bucket();
         10: same_window();
-        default: report_effects();
+        11: report_effects();
+        12: state_writes();
+        default: same_account();
       endcase
     endfunction
   endclass
@@ -910,10 +1025,6 @@ package erd_exposure_model_stim_pkg;
   // HAND-WORKED FIGURES
   // State and audit figures after chosen directed steps, worked from the rules by hand. Returns
   // one message per mismatch.
-  localparam wide_t WIDE_MULTIPLIER = (wide_t'(1) << 24) - 1;
-  localparam wide_t ALL_96 = (wide_t'(1) << 96) - 1;
-  localparam logic [TOKEN_WIDTH-1:0] TOKEN = TOKEN_WIDTH'(1) << TOKEN_FRACTION_WIDTH;
-  localparam logic [TOKEN_WIDTH-1:0] TOKEN_SHORT = TOKEN - (TOKEN_WIDTH'(1) << 22);
 
   function automatic void expect_value(ref string failures[$], input string label,
                                        input string what, input wide_t seen, input wide_t expected);
@@ -1050,7 +1161,7 @@ package erd_exposure_model_stim_pkg;
         expect_account(failures, model, label, account, 84, 584);
         expect_position(failures, model, label, account, instrument, -8, 0, 12);
       end
-      "fill of unknown id", "fill naming other instrument": begin
+      "fill of unknown id", "fill naming other instrument", "malformed fill ignored": begin
         if (report_result.hit) failures.push_back($sformatf("%s: report hit", label));
         expect_account(failures, model, label, account, 70, 480);
       end
@@ -1058,6 +1169,30 @@ package erd_exposure_model_stim_pkg;
         expect_account(failures, model, label, account, 0, 668);
         expect_position(failures, model, label, account, instrument, 4, 0, 0);
       end
+      "written order at ceiling": begin
+        expect_account(failures, model, label, account, 10, ALL_96 - 10);
+        expect_position(failures, model, label, account, instrument, 90, 10, 0);
+        expect_value(failures, label, "bucket level", wide_t'(model.read_account_state(account
+                     ).bucket_level), wide_t'(2 * TOKEN));
+      end
+      "lanes order sees fill": expect_account(failures, model, label, account, 2000, 600);
+      "lanes drop after order": expect_account(failures, model, label, account, 500, 600);
+      "lanes credit at limit":
+      expect_figures(failures, label, order_result.figures, 50, 940, 1100, 10_000);
+      "lanes cancel after fill": begin
+        expect_account(failures, model, label, account, 60, 1140);
+        expect_position(failures, model, label, account, instrument, 54, 6, 0);
+        expect_figures(failures, label, order_result.figures, 60, 60, 1200, 1200);
+      end
+      "lanes credit after cancel":
+      expect_figures(failures, label, order_result.figures, 54, 8914, 1140, 10_000);
+      "lanes tie order": begin
+        expect_account(failures, model, label, account, 8900, 1100);
+        expect_position(failures, model, label, account, INSTRUMENT_TEN, -5, 0, 0);
+      end
+      "written second replace":
+      expect_value(failures, label, "bucket level", wide_t'(model.read_account_state(account
+                   ).bucket_level), wide_t'(TOKEN));
       default: ;
     endcase
   endfunction
@@ -1085,6 +1220,7 @@ package erd_exposure_model_stim_pkg;
     logic [COID_WIDTH-1:0] next_coid;
     logic [TOD_WIDTH-1:0] tod;
     longint requested_price[logic [COID_WIDTH-1:0]];
+    int windows = 0;
 
     function new(erd_exposure_model shared_model, input logic [TOD_WIDTH-1:0] start);
       model = shared_model;
@@ -1101,7 +1237,7 @@ package erd_exposure_model_stim_pkg;
     endfunction
 
     function int random_instrument();
-      return INSTRUMENT_RANDOM_FIRST + int'($urandom_range(0, INSTRUMENT_RANDOM_COUNT - 1));
+      return INSTRUMENT_RANDOM[$urandom_range(0, INSTRUMENT_RANDOM_COUNT-1)];
     endfunction
 
     function longint random_price();
@@ -1171,6 +1307,10 @@ package erd_exposure_model_stim_pkg;
       end else begin
         order_key_t key = keys[$urandom_range(0, keys.size()-1)];
         entry = model.entry_of(key);
+        if (entry.cancel_pending && chance(80)) begin
+          key   = keys[$urandom_range(0, keys.size()-1)];
+          entry = model.entry_of(key);
+        end
         record.event_type = draw < 70 ? ORDER_CANCEL : ORDER_REPLACE;
         record.session = SESSION_FIELD_WIDTH'(key.session);
         record.client_order_id = key.client_order_id;
@@ -1275,12 +1415,38 @@ package erd_exposure_model_stim_pkg;
       step_t order_step;
       step_t report_step;
       bit has_order = chance(85);
-      bit has_report = chance(70);
+      bit has_report = chance(80);
       int order_phase = $urandom_range(0, PHASES - 1);
       int report_phase = $urandom_range(0, PHASES - 1);
       steps.delete();
       tod += TOD_PER_WINDOW;
       if (chance(1)) tod += 64'd50_000;
+
+      // Executed notional only grows, so a tight account's is cleared by a register write now
+      // and then. The window has no order, so the row is the model's state at the write.
+      windows++;
+      if (windows % CREDIT_RESET_WINDOWS == 0) begin
+        int account = ACCOUNT_RANDOM_FIRST + ACCOUNT_RANDOM_COUNT - 1 -
+            (windows / CREDIT_RESET_WINDOWS) % ACCOUNT_RANDOM_TIGHT;
+        account_state_t state = model.read_account_state(account);
+        state.executed_notional = '0;
+        report_step.kind = STEP_ACCESS;
+        report_step.same_window = 1'b0;
+        report_step.record = LANE_IDLE;
+        report_step.record.kind = EVENT_ACCESS;
+        report_step.record.arrival_phase = PHASE_WIDTH'(PHASES - 1);
+        report_step.record.access.table_id = TABLE_ACCOUNT_STATE;
+        report_step.record.access.row = 24'(account);
+        report_step.record.access.write = 1'b1;
+        report_step.static_reason = REASON_NONE;
+        report_step.session_rate = 1'b0;
+        report_step.hand_given = 1'b0;
+        report_step.hand_reason = REASON_NONE;
+        report_step.write_row = (TABLE_DATA_WORDS * 32)'(state);
+        report_step.label = "random credit reset";
+        steps.push_back(report_step);
+        return;
+      end
       if (has_order) begin
         order_step.kind = STEP_ORDER;
         order_step.record = random_order(order_step.static_reason, order_step.session_rate);
@@ -1288,6 +1454,7 @@ package erd_exposure_model_stim_pkg;
         if (chance(1)) order_step.record.tod = tod - 64'd3000;
         order_step.record.arrival_phase = PHASE_WIDTH'(order_phase);
         order_step.hand_given = 1'b0;
+        order_step.write_row = '0;
         order_step.label = "random order";
       end
       if (has_report) begin
@@ -1297,7 +1464,29 @@ package erd_exposure_model_stim_pkg;
         report_step.record.arrival_phase = PHASE_WIDTH'(report_phase);
         report_step.static_reason = REASON_NONE;
         report_step.hand_given = 1'b0;
+        report_step.write_row = '0;
         report_step.label = "random report";
+      end
+      if (!has_report && chance(20)) begin
+        has_report = 1'b1;
+        report_phase = PHASES - 1;
+        report_step.kind = STEP_ACCESS;
+        report_step.record = LANE_IDLE;
+        report_step.record.kind = EVENT_ACCESS;
+        report_step.record.arrival_phase = PHASE_WIDTH'(report_phase);
+        if (chance(50)) begin
+          report_step.record.access.table_id = TABLE_POSITION;
+          report_step.record.access.row =
+              24'(position_set_of(random_account(), random_instrument()));
+          report_step.record.access.way = WAY_WIDTH'($urandom_range(0, WAYS - 1));
+        end else begin
+          report_step.record.access.table_id = TABLE_ACCOUNT_STATE;
+          report_step.record.access.row = 24'(random_account());
+        end
+        report_step.static_reason = REASON_NONE;
+        report_step.hand_given = 1'b0;
+        report_step.write_row = '0;
+        report_step.label = "random read";
       end
       if (has_report && (!has_order || report_phase <= order_phase)) begin
         steps.push_back(report_step);
