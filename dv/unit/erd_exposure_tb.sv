@@ -823,7 +823,8 @@ module erd_exposure_tb;
              orders_checked, reports_checked, reads_checked);
     foreach (reason_counts[reason])
     $display("  reason 0x%02h: %0d orders", reason, reason_counts[reason]);
-    $display("erd_exposure_tb: %0d checks passed, model against hand-worked values %0d failed",
+    // Only the closing line may read " N failed", because make unit-test looks for " 0 failed".
+    $display("erd_exposure_tb: %0d checks passed, %0d model mismatches with hand-worked values",
              passed, model_failed);
     $display("erd_exposure_tb: %0d failed", failed + model_failed);
     $finish;
