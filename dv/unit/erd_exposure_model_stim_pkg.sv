@@ -452,13 +452,18 @@ package erd_exposure_model_stim_pkg;
 
     // Credit limit 1000 with open and executed notional.
     function void credit_limit();
-      logic [COID_WIDTH-1:0] at, below, top, last;
+      logic [COID_WIDTH-1:0] at, below, nine, top, last;
       at = buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 10, 10, REASON_NONE, "credit 1000 at 1000");
       void'(buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 1, 1, REASON_CREDIT_LIMIT, "credit 1010"));
       drop(at, "release credit 1000");
       void'(buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 11, 10, REASON_CREDIT_LIMIT, "credit 1100"));
       below = buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 9, 11, REASON_NONE, "credit 990 below");
-      top   = buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 1, 1, REASON_NONE, "credit 990 + 10 at 1000");
+      nine  = buy(ACCOUNT_CREDIT, INSTRUMENT_PLAIN, 9, 1, REASON_NONE, "credit 999 one below");
+      drop(nine, "release 9");
+      top = buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 1, 1, REASON_NONE, "credit 990 + 10 at 1000");
+      void'(buy(
+          ACCOUNT_CREDIT, INSTRUMENT_PLAIN, 1, 1, REASON_CREDIT_LIMIT, "credit 1001 one above"
+      ));
       void'(buy(ACCOUNT_CREDIT, INSTRUMENT_TEN, 1, 1, REASON_CREDIT_LIMIT, "credit 1010 by three"));
       void'(sell(ACCOUNT_CREDIT, INSTRUMENT_TEN, 1, -1, REASON_CREDIT_LIMIT, "negative price"));
       new_with_coid(0, SESSION_DIRECTED, ACCOUNT_CREDIT, INSTRUMENT_TEN, below, 1, 1,
@@ -1093,6 +1098,7 @@ package erd_exposure_model_stim_pkg;
         expect_account(failures, model, label, account, 560, 480);
         expect_figures(failures, label, report_result.figures, 10, 10, 1000, 1040);
       end
+      "credit 999 one below": expect_figures(failures, label, order_result.figures, 0, 9, 990, 999);
       "cancel ack": expect_account(failures, model, label, account, 0, 480);
       "release 520": expect_position(failures, model, label, account, instrument, 4, 0, 0);
       "credit 2^96 - 1": begin
