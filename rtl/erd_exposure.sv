@@ -243,6 +243,12 @@ module erd_exposure
       && ingress_all_order_w4.instrument == ingress_all_report_w4.instrument;
   assign same_position_set = position_set_w4[LANE_ORDER] == position_set_w4[LANE_REPORT];
 
+  // Only a replace takes over the starting point of a report on its entry. A cancel moves no
+  // reservation, so the report's change stays in the order's images.
+  logic same_entry;
+
+  assign same_entry = otable_expo_same_entry_l2 && order_replace;
+
   // TABLES
   position_entry_t [LANES-1:0] position_l1;
   logic [LANES-1:0] position_found_l1;
@@ -412,7 +418,7 @@ module erd_exposure
       .order_moves     (order_moves),
       .report_first    (report_first),
       .same_position   (same_position),
-      .same_entry      (otable_expo_same_entry_l2),
+      .same_entry      (same_entry),
       .long_limit      (long_limit_w4),
       .short_limit     (short_limit_w4),
       .order_net       (order_net),
@@ -447,7 +453,7 @@ module erd_exposure
       .order_moves(order_moves),
       .report_first(report_first),
       .same_account(same_account && !report_account_write),
-      .same_entry(otable_expo_same_entry_l2),
+      .same_entry(same_entry),
       .order_open_low(order_open_low),
       .order_open_high(order_open_high),
       .report_open_low(report_open_low),
@@ -517,7 +523,7 @@ module erd_exposure
       .same_account          (same_account),
       .same_position         (same_position),
       .same_position_set     (same_position_set),
-      .same_entry            (otable_expo_same_entry_l2),
+      .same_entry            (same_entry),
       .order_change          (otable_expo_order_reservation_l2),
       .report_change         (report_change),
       .position_found        (position_found_l1),
@@ -566,8 +572,8 @@ module erd_exposure
   assign checked_credit = order_new || (order_replace
       && (otable_expo_order_reservation_l2.notional_release ? order_floor_wins_q
                                                             : otable_expo_order_reservation_l2.notional_increase));
-  assign two_sums = (otable_expo_same_entry_l2 && otable_expo_order_reservation_l2.notional_floored)
-      || (report_first && same_account && !otable_expo_same_entry_l2
+  assign two_sums = (same_entry && otable_expo_order_reservation_l2.notional_floored)
+      || (report_first && same_account && !same_entry
           && report_change[REJECT].applies && report_change[REJECT].notional_floored);
 
   always_comb begin

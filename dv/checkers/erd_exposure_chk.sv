@@ -89,8 +89,9 @@ module erd_exposure_chk
   // UNIQUE KEYS
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     unique_in_round_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        phase[0] && keyed[lane] |-> $onehot0(resolve_match[lane]));
+    assert property (@(posedge clk) disable iff (!rst_n) phase[0] && keyed[lane] |-> $onehot0(
+        resolve_match[lane]
+    ));
   end
 
   // verilator lint_on SYNCASYNCNET

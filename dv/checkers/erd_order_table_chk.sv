@@ -36,8 +36,9 @@ module erd_order_table_chk
 
   // ONE WAY PER WRITE, IN ITS SLOT
   one_way_written_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bank_write && !init_active |-> $onehot0(bank_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write && !init_active |-> $onehot0(
+      bank_enable
+  ));
   write_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       bank_write && !init_active && bank_enable != '0 |-> phase[2] || phase[3]);
@@ -59,10 +60,14 @@ module erd_order_table_chk
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     unique_before_round_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        phase[1] && key_event_w3[lane] |-> $onehot0(reduce_bits[lane].match));
+        phase[1] && key_event_w3[lane] |-> $onehot0(
+        reduce_bits[lane].match
+    ));
     unique_in_round_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        phase[0] && key_event_w4[lane] |-> $onehot0(resolve_bits[lane].match));
+        phase[0] && key_event_w4[lane] |-> $onehot0(
+        resolve_bits[lane].match
+    ));
   end
 
   // WALKER

@@ -8,7 +8,7 @@ module erd_order_table_tb;
   localparam int RANDOM_WINDOWS = 3000;
   localparam int PERCENT = 100;
   localparam int STATIC_REJECT_PERCENT = 15;
-  localparam int PLAN_ROUNDS = 5;
+  localparam int PLAN_ROUNDS = 5;  // lane records W+1 to W+5
 
   // KEY POOL
   localparam int POOL_SETS = 3;
@@ -45,6 +45,38 @@ module erd_order_table_tb;
     return int'($urandom_range(PERCENT - 1)) < percent;
   endfunction
 
+  // EXPECTED RESULTS OF ONE WINDOW
+  typedef struct {
+    bit order_valid;
+    order_flags_t flags;
+    bit accept;
+    bit order_applies;
+    bit order_sell;
+    bit order_terms;  // a matched replace whose reservation is checked
+    bit order_before_known;  // the reservation just before the order is in the descriptor
+    logic [QUANTITY_WIDTH-1:0] order_quantity_before;
+    logic [QUANTITY_WIDTH-1:0] order_quantity_after;
+    logic [NOTIONAL_WIDTH-1:0] order_notional_before;
+    logic [NOTIONAL_WIDTH-1:0] order_notional_after;
+    bit same_entry;
+    bit report_valid;
+    bit report_hit;
+    bit report_sell;
+    bit overfill;
+    bit rewalk;
+    logic [QUANTITY_WIDTH-1:0] report_quantity_before;
+    logic [QUANTITY_WIDTH-1:0] report_quantity_after;
+    logic [NOTIONAL_WIDTH-1:0] report_notional_before;
+    logic [NOTIONAL_WIDTH-1:0] report_notional_after;
+    bit fill_release;
+    logic [NOTIONAL_SUM_WIDTH-1:0] release_product;
+    bit visit;
+    bit mark;
+    order_entry_t marked;
+    bit read;
+    order_entry_t read_row;
+  } expect_t;
+
   // WINDOW PLAN
   typedef struct {
     lane_t order;
@@ -53,6 +85,7 @@ module erd_order_table_tb;
     order_products_t order_products;
     report_products_t report_products;
     logic [TABLE_DATA_WORDS*32-1:0] write_row;
+    expect_t expected;
   } plan_t;
 
   function automatic plan_t idle_plan();
@@ -63,6 +96,10 @@ module erd_order_table_tb;
     plan.order_products = '0;
     plan.report_products = '0;
     plan.write_row = '0;
+    plan.expected = '{default: '0};
+    plan.expected.flags = '0;
+    plan.expected.marked = '0;
+    plan.expected.read_row = '0;
     return plan;
   endfunction
 
@@ -156,8 +193,279 @@ module erd_order_table_tb;
     return lane;
   endfunction
 
+  // REFERENCE MODEL
+  // Entries by (set, way). The events of a window apply one at a time in round order when the
+  // window is sent, so each prediction travels with its plan.
+  order_entry_t model_table[int];
+
+  function automatic int slot_key(input int set, input int way);
+    return set * WAYS + way;
+  endfunction
+
+  function automatic order_entry_t model_row(input int set, input int way);
+    return model_table.exists(slot_key(set, way)) ? model_table[slot_key(set, way)] : '0;
+  endfunction
+
+  // Model helpers read only the fields they name.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bit same_key(input order_entry_t entry, input lane_t event_lane);
+    return entry.valid && event_lane.session < SESSION_FIELD_WIDTH'(SESSIONS)
+        && entry.session == event_lane.session[SESSION_INDEX_WIDTH-1:0]
+        && entry.client_order_id == event_lane.client_order_id;
+  endfunction
+
+  function automatic int event_set(input lane_t event_lane);
+    if (event_lane.kind == EVENT_VISIT || event_lane.kind == EVENT_ACCESS) begin
+      return int'(event_lane.access.row[OPEN_SET_WIDTH-1:0]);
+    end
+    return int'(open_set_hash(
+        event_lane.session[SESSION_INDEX_WIDTH-1:0], event_lane.client_order_id
+    ));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Reservation of an entry: the larger of live and requested terms while a replace is pending.
+  function automatic logic [QUANTITY_WIDTH-1:0] reserved_quantity(input order_entry_t entry);
+    if (entry.replace_pending && entry.requested.leaves > entry.live.leaves) begin
+      return entry.requested.leaves;
+    end
+    return entry.live.leaves;
+  endfunction
+
+  function automatic logic [NOTIONAL_WIDTH-1:0] reserved_notional(input order_entry_t entry);
+    if (entry.replace_pending && entry.requested.open_notional > entry.live.open_notional) begin
+      return entry.requested.open_notional;
+    end
+    return entry.live.open_notional;
+  endfunction
+
+  // ORDER
+  task automatic model_order(input lane_t order_lane, input plan_t plan, inout expect_t result,
+                             input bit report_came_first, input int report_set,
+                             input int report_way);
+    int set;
+    int key_way;
+    int free_way;
+    bit matched;
+    order_entry_t entry;
+
+    set = event_set(order_lane);
+    key_way = -1;
+    free_way = -1;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (same_key(model_row(set, way), order_lane)) key_way = way;
+      if (!model_row(set, way).valid) free_way = way;
+    end
+    entry = key_way >= 0 ? model_row(set, key_way) : '0;
+    matched = key_way >= 0 && entry.account == order_lane.account
+        && entry.instrument == order_lane.instrument;
+
+    result.order_valid = 1'b1;
+    result.flags = '0;
+    result.order_sell = order_lane.side == SIDE_SELL;
+    // The order takes over the report's starting point only as a replace of the very entry the
+    // report hit, whatever the report did to it.
+    result.same_entry = report_came_first && order_lane.event_type == ORDER_REPLACE
+        && result.report_hit && report_set == set && report_way >= 0
+        && order_lane.session < SESSION_FIELD_WIDTH'(SESSIONS)
+        && order_lane.session == plan.report.session
+        && order_lane.client_order_id == plan.report.client_order_id;
+    case (order_lane.event_type)
+      ORDER_NEW: begin
+        result.flags.duplicate = key_way >= 0;
+        result.flags.set_full = free_way < 0;
+        result.order_applies = 1'b1;
+        result.order_terms = 1'b1;
+        result.order_before_known = 1'b1;
+        result.order_quantity_before = '0;
+        result.order_notional_before = '0;
+        result.order_quantity_after = order_lane.quantity;
+        result.order_notional_after = plan.order_products.notional;
+      end
+      ORDER_CANCEL, ORDER_REPLACE: begin
+        bit is_replace = order_lane.event_type == ORDER_REPLACE;
+        result.flags.unknown_order = !matched;
+        result.flags.cancel_pending = matched && entry.cancel_pending;
+        result.flags.replace_pending = is_replace && matched && entry.replace_pending;
+        result.order_applies = matched;
+        if (matched) result.order_sell = entry.side;
+        result.order_terms = is_replace && matched && !entry.replace_pending;
+        result.order_before_known = !result.same_entry;
+        result.order_quantity_before = entry.live.leaves;
+        result.order_notional_before = entry.live.open_notional;
+        result.order_quantity_after = order_lane.quantity > entry.live.leaves
+            ? order_lane.quantity : entry.live.leaves;
+        result.order_notional_after = plan.order_products.notional > entry.live.open_notional
+            ? plan.order_products.notional : entry.live.open_notional;
+      end
+      default: ;
+    endcase
+    result.accept = plan.static_ok && result.flags == '0;
+
+    if (result.accept) begin
+      if (order_lane.event_type == ORDER_NEW) begin
+        order_entry_t inserted = '0;
+        inserted.valid = 1'b1;
+        inserted.session = order_lane.session[SESSION_INDEX_WIDTH-1:0];
+        inserted.client_order_id = order_lane.client_order_id;
+        inserted.account = order_lane.account;
+        inserted.instrument = order_lane.instrument;
+        inserted.side = order_lane.side == SIDE_SELL;
+        inserted.live.price = order_lane.price;
+        inserted.live.leaves = order_lane.quantity;
+        inserted.live.unit_notional = plan.order_products.unit_notional;
+        inserted.live.open_notional = plan.order_products.notional;
+        model_table[slot_key(set, free_way)] = inserted;
+      end else if (order_lane.event_type == ORDER_CANCEL) begin
+        entry.cancel_pending = 1'b1;
+        model_table[slot_key(set, key_way)] = entry;
+      end else begin
+        entry.replace_pending = 1'b1;
+        entry.requested.leaves = order_lane.quantity;
+        entry.requested.open_notional = plan.order_products.notional;
+        model_table[slot_key(set, key_way)] = entry;
+      end
+    end
+  endtask
+
+  // REPORT
+  task automatic model_report(input lane_t report_lane, input plan_t plan, inout expect_t result,
+                              output int set, output int hit_way);
+    int key_way;
+    order_entry_t entry;
+    order_entry_t after;
+    bit close;
+    logic [QUANTITY_WIDTH-1:0] fill;
+
+    set = event_set(report_lane);
+    key_way = -1;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (same_key(model_row(set, way), report_lane)) key_way = way;
+    end
+    hit_way = key_way;
+    entry = key_way >= 0 ? model_row(set, key_way) : '0;
+    result.report_valid = 1'b1;
+    result.report_hit = key_way >= 0 && entry.account == report_lane.account
+        && entry.instrument == report_lane.instrument && !report_lane.framing_error
+        && !report_lane.bad_field;
+    if (!result.report_hit) return;
+
+    fill = report_lane.quantity;
+    after = entry;
+    close = 1'b0;
+    result.report_sell = entry.side;
+    result.report_quantity_before = reserved_quantity(entry);
+    result.report_notional_before = reserved_notional(entry);
+    case (report_lane.event_type)
+      REPORT_ACK, REPORT_REJECT: begin
+        if (report_lane.request == ORDER_REPLACE) begin
+          after.live.price = report_lane.price;
+          after.live.leaves = report_lane.quantity;
+          after.live.unit_notional = plan.report_products.live_unit_notional;
+          after.live.open_notional = plan.report_products.live_notional;
+          after.replace_pending = 1'b0;
+          close = report_lane.quantity == '0;
+        end else if (report_lane.request == ORDER_NEW) begin
+          if (report_lane.event_type == REPORT_ACK) after.acknowledged = 1'b1;
+          else close = 1'b1;
+        end else if (report_lane.event_type == REPORT_REJECT) begin
+          after.cancel_pending = 1'b0;
+          after.cancel_requested = 1'b0;
+          result.rewalk = 1'b1;
+        end
+      end
+      REPORT_PARTIAL_FILL, REPORT_FULL_FILL: begin
+        result.overfill = fill > entry.live.leaves;
+        result.fill_release = 1'b1;
+        result.release_product = NOTIONAL_SUM_WIDTH'(fill) * NOTIONAL_SUM_WIDTH'(
+            entry.live.unit_notional);
+        if (fill >= entry.live.leaves) begin
+          after.live.leaves = '0;
+          after.live.open_notional = '0;
+        end else begin
+          after.live.leaves = entry.live.leaves - fill;
+          after.live.open_notional = entry.live.open_notional
+              - NOTIONAL_WIDTH'(fill) * NOTIONAL_WIDTH'(entry.live.unit_notional);
+        end
+        close = after.live.leaves == '0 && !after.replace_pending;
+      end
+      default: close = 1'b1;
+    endcase
+    if (close) after = '0;
+    result.report_quantity_after = close ? '0 : reserved_quantity(after);
+    result.report_notional_after = close ? '0 : reserved_notional(after);
+    model_table[slot_key(set, key_way)] = after;
+  endtask
+
+  // VISIT AND ACCESS
+  task automatic model_visit(input lane_t visit_lane, inout expect_t result);
+    int set = event_set(visit_lane);
+    result.visit = 1'b1;
+    for (int way = 0; way < WAYS; way++) begin
+      order_entry_t candidate = model_row(set, way);
+      bit scope_killed = kill_all_global_q || kill_all_session_q[candidate.session]
+          || (int'(candidate.account) < ACCOUNTS && kill_all_account_q[int'(candidate.account)]);
+      if (!result.mark && candidate.valid && !candidate.cancel_requested
+          && !candidate.cancel_pending && scope_killed) begin
+        result.mark = 1'b1;
+        candidate.cancel_requested = 1'b1;
+        candidate.cancel_pending = 1'b1;
+        result.marked = candidate;
+        model_table[slot_key(set, way)] = candidate;
+      end
+    end
+  endtask
+
+  task automatic model_access(input lane_t access_lane, input plan_t plan, inout expect_t result);
+    int set = event_set(access_lane);
+    if (access_lane.access.table_id != TABLE_OPEN_ORDER) return;
+    if (access_lane.access.write) begin
+      model_table[slot_key(set, int'(access_lane.access.way))] =
+          plan.write_row[ORDER_ENTRY_WIDTH-1:0];
+    end else begin
+      result.read = 1'b1;
+      result.read_row = model_row(set, int'(access_lane.access.way));
+    end
+  endtask
+
+  // ONE WINDOW
+  // The earlier arrival applies first, the report lane on a tie.
+  task automatic model_window(inout plan_t plan);
+    expect_t result;
+    bit report_came_first;
+    int report_set;
+    int report_way;
+    result = '{default: '0};
+    result.flags = '0;
+    result.marked = '0;
+    result.read_row = '0;
+    report_set = -1;
+    report_way = -1;
+    report_came_first = report_goes_first(plan.order.kind, plan.order.arrival_phase,
+                                          plan.report.kind, plan.report.arrival_phase);
+
+    if (report_came_first) begin
+      if (plan.report.kind == EVENT_REPORT) begin
+        model_report(plan.report, plan, result, report_set, report_way);
+      end
+      if (plan.report.kind == EVENT_VISIT) model_visit(plan.report, result);
+      if (plan.report.kind == EVENT_ACCESS) model_access(plan.report, plan, result);
+    end
+    if (plan.order.kind == EVENT_ORDER) begin
+      model_order(plan.order, plan, result, report_came_first, report_set, report_way);
+    end
+    if (!report_came_first) begin
+      if (plan.report.kind == EVENT_REPORT) begin
+        model_report(plan.report, plan, result, report_set, report_way);
+      end
+      if (plan.report.kind == EVENT_VISIT) model_visit(plan.report, result);
+      if (plan.report.kind == EVENT_ACCESS) model_access(plan.report, plan, result);
+    end
+    plan.expected = result;
+  endtask
+
   // SCHEDULE DRIVER
-  // Plays the lane registers of the ingress unit and the apply protocol of the check evaluator.
+  // Plays the lane registers of the ingress unit and the decision of the check evaluator.
   plan_t plan_queue[$];
   plan_t plan_w[1:PLAN_ROUNDS];
   logic [PHASE_WIDTH-1:0] phase_q;
@@ -184,342 +492,70 @@ module erd_order_table_tb;
     end
   end
 
-  function automatic bit report_first(input plan_t plan);
-    return plan.report.kind != EVENT_NONE
-        && (plan.order.kind == EVENT_NONE || plan.report.arrival_phase <= plan.order.arrival_phase);
-  endfunction
+  // The decision of round W+4 is a flop valid at L4, the first phase of W+5.
+  logic eval_otable_accept_l4;
 
-  logic eval_all_apply_valid_a0;
-  logic eval_all_apply_report_a0;
-  lane_t eval_all_apply_event_a0;
-  logic eval_all_apply_valid_a1;
-  logic eval_all_apply_report_a1;
-  logic eval_all_apply_accept_a1;
-  order_flags_t otable_eval_flags_a1;
-  logic slot_b;
-  logic slot_report;
-  logic slot_valid;
-  lane_t slot_event;
+  assign eval_otable_accept_l4 = plan_w[5].order.kind == EVENT_ORDER && plan_w[5].expected.accept;
 
-  always_comb begin
-    slot_b = phase_q[1];
-    slot_report = report_first(plan_w[4]) ^ slot_b;
-    slot_event = slot_report ? plan_w[4].report : plan_w[4].order;
-    slot_valid = slot_event.kind != EVENT_NONE;
-    eval_all_apply_valid_a0 = slot_valid && !phase_q[0];
-    eval_all_apply_report_a0 = slot_report;
-    eval_all_apply_event_a0 = slot_event;
-    eval_all_apply_valid_a1 = slot_valid && phase_q[0];
-    eval_all_apply_report_a1 = slot_report;
-    eval_all_apply_accept_a1 = slot_report || (plan_w[4].static_ok && otable_eval_flags_a1 == '0);
-  end
-
-  // KILL BITS AND REGISTER ROW
+  // KILL BITS
   logic kill_all_global_q;
   logic [SESSIONS-1:0] kill_all_session_q;
   logic [ACCOUNTS-1:0] kill_all_account_q;
 
   // DEVICE UNDER TEST
-  report_effect_t report_otable_effect_a0;
-  logic otable_report_hit_a0;
-  order_entry_t otable_report_entry_a0;
-  logic otable_expo_hit_a0;
-  order_entry_t otable_expo_old_entry_a0;
-  order_entry_t otable_expo_new_entry_a0;
-  logic otable_kill_visit_done_a1;
-  logic otable_kill_visit_mark_a1;
-  order_entry_t otable_kill_visit_entry_a1;
-  logic otable_kill_rewalk_a1;
-  logic otable_audit_report_hit_a1;
-  logic otable_audit_overfill_a1;
-  logic otable_regs_read_valid_a1;
-  logic [ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1;
+  order_flags_t otable_eval_flags_l3;
+  reservation_t otable_expo_order_reservation_l2;
+  reservation_t otable_expo_report_reject_l2;
+  reservation_t otable_expo_report_accept_l2;
+  logic otable_expo_same_entry_l2;
+  release_t otable_expo_release_l2;
+  logic otable_kill_visit_valid_l5;
+  logic otable_kill_visit_mark_l5;
+  order_entry_t otable_kill_visit_entry_l5;
+  logic otable_kill_rewalk_l5;
+  logic otable_audit_report_hit_l5;
+  logic otable_audit_overfill_l5;
+  logic otable_regs_read_valid_l5;
+  logic [ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_l5;
 
   erd_order_table dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .ingress_all_phase_q       (phase_q),
-      .ingress_all_order_w2      (plan_w[2].order),
-      .ingress_all_order_w3      (plan_w[3].order),
-      .ingress_all_order_w4      (plan_w[4].order),
-      .ingress_all_report_w2     (plan_w[2].report),
-      .ingress_all_report_w3     (plan_w[3].report),
-      .ingress_all_report_w4     (plan_w[4].report),
-      .regs_all_init_active_q    (regs_all_init_active_q),
-      .regs_all_init_row_q       (regs_all_init_row_q),
-      .mul_all_order_products_w4 (plan_w[4].order_products),
-      .eval_all_apply_valid_a0   (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0  (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0   (eval_all_apply_event_a0),
-      .eval_all_apply_valid_a1   (eval_all_apply_valid_a1),
-      .eval_all_apply_report_a1  (eval_all_apply_report_a1),
-      .eval_all_apply_accept_a1  (eval_all_apply_accept_a1),
-      .kill_all_global_q         (kill_all_global_q),
-      .kill_all_session_q        (kill_all_session_q),
-      .kill_all_account_q        (kill_all_account_q),
-      .regs_state_write_row_q    (plan_w[4].write_row),
-      .report_otable_effect_a0   (report_otable_effect_a0),
-      .otable_report_hit_a0      (otable_report_hit_a0),
-      .otable_report_entry_a0    (otable_report_entry_a0),
-      .otable_expo_hit_a0        (otable_expo_hit_a0),
-      .otable_expo_old_entry_a0  (otable_expo_old_entry_a0),
-      .otable_expo_new_entry_a0  (otable_expo_new_entry_a0),
-      .otable_eval_flags_a1      (otable_eval_flags_a1),
-      .otable_kill_visit_done_a1 (otable_kill_visit_done_a1),
-      .otable_kill_visit_mark_a1 (otable_kill_visit_mark_a1),
-      .otable_kill_visit_entry_a1(otable_kill_visit_entry_a1),
-      .otable_kill_rewalk_a1     (otable_kill_rewalk_a1),
-      .otable_audit_report_hit_a1(otable_audit_report_hit_a1),
-      .otable_audit_overfill_a1  (otable_audit_overfill_a1),
-      .otable_regs_read_valid_a1 (otable_regs_read_valid_a1),
-      .otable_regs_read_row_a1   (otable_regs_read_row_a1)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .ingress_all_order_w2            (plan_w[2].order),
+      .ingress_all_order_w3            (plan_w[3].order),
+      .ingress_all_order_w4            (plan_w[4].order),
+      .ingress_all_report_w2           (plan_w[2].report),
+      .ingress_all_report_w3           (plan_w[3].report),
+      .ingress_all_report_w4           (plan_w[4].report),
+      .regs_all_init_active_q          (regs_all_init_active_q),
+      .regs_all_init_row_q             (regs_all_init_row_q),
+      .mul_all_order_products_w4       (plan_w[4].order_products),
+      .mul_all_report_products_w4      (plan_w[4].report_products),
+      .eval_otable_accept_l4           (eval_otable_accept_l4),
+      .kill_all_global_q               (kill_all_global_q),
+      .kill_all_session_q              (kill_all_session_q),
+      .kill_all_account_q              (kill_all_account_q),
+      .regs_state_write_row_q          (plan_w[4].write_row),
+      .otable_eval_flags_l3            (otable_eval_flags_l3),
+      .otable_expo_order_reservation_l2(otable_expo_order_reservation_l2),
+      .otable_expo_report_reject_l2    (otable_expo_report_reject_l2),
+      .otable_expo_report_accept_l2    (otable_expo_report_accept_l2),
+      .otable_expo_same_entry_l2       (otable_expo_same_entry_l2),
+      .otable_expo_release_l2          (otable_expo_release_l2),
+      .otable_kill_visit_valid_l5      (otable_kill_visit_valid_l5),
+      .otable_kill_visit_mark_l5       (otable_kill_visit_mark_l5),
+      .otable_kill_visit_entry_l5      (otable_kill_visit_entry_l5),
+      .otable_kill_rewalk_l5           (otable_kill_rewalk_l5),
+      .otable_audit_report_hit_l5      (otable_audit_report_hit_l5),
+      .otable_audit_overfill_l5        (otable_audit_overfill_l5),
+      .otable_regs_read_valid_l5       (otable_regs_read_valid_l5),
+      .otable_regs_read_row_l5         (otable_regs_read_row_l5)
   );
 
-  erd_report_proc u_report_proc (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .ingress_all_phase_q       (phase_q),
-      .ingress_all_report_w3     (plan_w[3].report),
-      .ingress_all_report_w4     (plan_w[4].report),
-      .mul_all_report_products_w4(plan_w[4].report_products),
-      .eval_all_apply_valid_a0   (eval_all_apply_valid_a0),
-      .eval_all_apply_report_a0  (eval_all_apply_report_a0),
-      .eval_all_apply_event_a0   (eval_all_apply_event_a0),
-      .otable_report_hit_a0      (otable_report_hit_a0),
-      .otable_report_entry_a0    (otable_report_entry_a0),
-      .report_otable_effect_a0   (report_otable_effect_a0)
-  );
-
-  // REFERENCE MODEL
-  // Entries by (set, way), applied one event at a time in apply order.
-  order_entry_t model_table[int];
-
-  typedef struct {
-    order_flags_t flags;
-    bit change;
-    int set;
-    int way;
-    order_entry_t image;
-    bit expo_hit;
-    order_entry_t expo_old;
-    order_entry_t expo_new;
-    bit report_hit;
-    bit overfill;
-    bit rewalk;
-    bit mark;
-    bit done;
-    bit regs_read;
-    order_entry_t read_row;
-  } predict_t;
-
-  function automatic int slot_key(input int set, input int way);
-    return set * WAYS + way;
-  endfunction
-
-  function automatic order_entry_t model_row(input int set, input int way);
-    return model_table.exists(slot_key(set, way)) ? model_table[slot_key(set, way)] : '0;
-  endfunction
-
-  // Model helpers read only the fields they name.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic bit same_key(input order_entry_t entry, input lane_t event_lane);
-    return entry.valid && event_lane.session < SESSION_FIELD_WIDTH'(SESSIONS)
-        && entry.session == event_lane.session[SESSION_INDEX_WIDTH-1:0]
-        && entry.client_order_id == event_lane.client_order_id;
-  endfunction
-
-  function automatic bit killed(input order_entry_t entry);
-    return kill_all_global_q || kill_all_session_q[entry.session]
-        || (int'(entry.account) < ACCOUNTS && kill_all_account_q[int'(entry.account)]);
-  endfunction
-
-  function automatic int event_set(input lane_t event_lane);
-    if (event_lane.kind == EVENT_VISIT || event_lane.kind == EVENT_ACCESS) begin
-      return int'(event_lane.access.row[OPEN_SET_WIDTH-1:0]);
-    end
-    return int'(open_set_hash(
-        event_lane.session[SESSION_INDEX_WIDTH-1:0], event_lane.client_order_id
-    ));
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  function automatic predict_t predict(input lane_t event_lane, input plan_t plan);
-    predict_t result;
-    int key_way = -1;
-    int free_way = -1;
-    bit full_match;
-    order_entry_t entry;
-
-    result = '{default: '0};
-    result.flags = '0;
-    result.image = '0;
-    result.expo_old = '0;
-    result.expo_new = '0;
-    result.read_row = '0;
-    result.set = event_set(event_lane);
-    result.way = 0;
-
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (same_key(model_row(result.set, way), event_lane)) key_way = way;
-      if (!model_row(result.set, way).valid) free_way = way;
-    end
-    entry = key_way >= 0 ? model_row(result.set, key_way) : '0;
-    full_match = key_way >= 0 && entry.account == event_lane.account
-        && entry.instrument == event_lane.instrument;
-
-    case (event_lane.kind)
-      EVENT_ORDER: begin
-        case (event_lane.event_type)
-          ORDER_NEW: begin
-            result.flags.duplicate = key_way >= 0;
-            result.flags.set_full = free_way < 0;
-            result.change = key_way < 0 && free_way >= 0;
-            result.way = free_way < 0 ? 0 : free_way;
-            result.image = '0;
-            result.image.valid = 1'b1;
-            result.image.session = event_lane.session[SESSION_INDEX_WIDTH-1:0];
-            result.image.client_order_id = event_lane.client_order_id;
-            result.image.account = event_lane.account;
-            result.image.instrument = event_lane.instrument;
-            result.image.side = event_lane.side == SIDE_SELL;
-            result.image.live.price = event_lane.price;
-            result.image.live.leaves = event_lane.quantity;
-            result.image.live.unit_notional = plan.order_products.unit_notional;
-            result.image.live.open_notional = plan.order_products.notional;
-            result.expo_new = result.change ? result.image : '0;
-          end
-          ORDER_CANCEL, ORDER_REPLACE: begin
-            bit is_replace = event_lane.event_type == ORDER_REPLACE;
-            result.flags.unknown_order = !full_match;
-            result.flags.cancel_pending = full_match && entry.cancel_pending;
-            result.flags.replace_pending = is_replace && full_match && entry.replace_pending;
-            result.way = key_way;
-            result.image = entry;
-            if (is_replace) begin
-              result.image.replace_pending = 1'b1;
-              result.image.requested.leaves = event_lane.quantity;
-              result.image.requested.open_notional = plan.order_products.notional;
-            end else begin
-              result.image.cancel_pending = 1'b1;
-            end
-            result.change = full_match && !entry.cancel_pending
-                && !(is_replace && entry.replace_pending);
-            result.expo_hit = full_match;
-            result.expo_old = full_match ? entry : '0;
-            result.expo_new = result.change ? result.image : result.expo_old;
-          end
-          default: ;
-        endcase
-      end
-
-      EVENT_REPORT: begin
-        bit malformed = event_lane.framing_error || event_lane.bad_field;
-        result.report_hit = full_match && !malformed;
-        result.way = key_way;
-        result.image = entry;
-        if (result.report_hit) begin
-          logic [QUANTITY_WIDTH-1:0] fill = event_lane.quantity;
-          bit close = 1'b0;
-          live_terms_t carried;
-          carried.price = event_lane.price;
-          carried.leaves = event_lane.quantity;
-          carried.unit_notional = plan.report_products.live_unit_notional;
-          carried.open_notional = plan.report_products.live_notional;
-          case (event_lane.event_type)
-            REPORT_ACK: begin
-              if (event_lane.request == ORDER_NEW) begin
-                result.image.acknowledged = 1'b1;
-                result.change = 1'b1;
-              end else if (event_lane.request == ORDER_REPLACE) begin
-                result.image.live = carried;
-                result.image.replace_pending = 1'b0;
-                result.image.requested = '0;
-                close = carried.leaves == 0;
-                result.change = 1'b1;
-              end
-            end
-            REPORT_PARTIAL_FILL, REPORT_FULL_FILL: begin
-              result.overfill = fill > entry.live.leaves;
-              if (fill >= entry.live.leaves) begin
-                result.image.live.leaves = '0;
-                result.image.live.open_notional = '0;
-                close = !entry.replace_pending;
-              end else begin
-                result.image.live.leaves = entry.live.leaves - fill;
-                result.image.live.open_notional = entry.live.open_notional
-                    - NOTIONAL_WIDTH'(fill) * NOTIONAL_WIDTH'(entry.live.unit_notional);
-              end
-              result.change = 1'b1;
-            end
-            REPORT_CANCEL_ACK, REPORT_UNSOLICITED: begin
-              close = 1'b1;
-              result.change = 1'b1;
-            end
-            REPORT_REJECT: begin
-              if (event_lane.request == ORDER_NEW) begin
-                close = 1'b1;
-              end else if (event_lane.request == ORDER_REPLACE) begin
-                result.image.live = carried;
-                result.image.replace_pending = 1'b0;
-                result.image.requested = '0;
-                close = carried.leaves == 0;
-              end else begin
-                result.image.cancel_pending = 1'b0;
-                result.image.cancel_requested = 1'b0;
-                result.rewalk = 1'b1;
-              end
-              result.change = 1'b1;
-            end
-            default: ;
-          endcase
-          if (close) result.image = '0;
-          result.expo_hit = 1'b1;
-          result.expo_old = entry;
-          result.expo_new = result.change ? result.image : entry;
-        end
-      end
-
-      EVENT_VISIT: begin
-        int mark_way = -1;
-        for (int way = WAYS - 1; way >= 0; way--) begin
-          order_entry_t candidate = model_row(result.set, way);
-          if (candidate.valid && !candidate.cancel_requested && !candidate.cancel_pending && killed(
-                  candidate
-              ))
-            mark_way = way;
-        end
-        result.mark   = mark_way >= 0;
-        result.done   = mark_way < 0;
-        result.change = result.mark;
-        if (result.mark) begin
-          result.way = mark_way;
-          result.image = model_row(result.set, mark_way);
-          result.image.cancel_requested = 1'b1;
-          result.image.cancel_pending = 1'b1;
-        end
-      end
-
-      EVENT_ACCESS: begin
-        if (event_lane.access.table_id == TABLE_OPEN_ORDER) begin
-          result.way = int'(event_lane.access.way);
-          if (event_lane.access.write) begin
-            result.change = 1'b1;
-            result.image  = plan.write_row[ORDER_ENTRY_WIDTH-1:0];
-          end else begin
-            result.regs_read = 1'b1;
-            result.read_row  = model_row(result.set, result.way);
-          end
-        end
-      end
-
-      default: ;
-    endcase
-    return result;
-  endfunction
-
-  // CHECKS PER SUB-SLOT
-  predict_t pending;
-  int applied_events;
+  // CHECKS
+  // The loop stages of window W are phases 0 to 3 of round W+4 (plan_w[4]), and its results leave
+  // at phase 1 of round W+5 (plan_w[5]).
+  int windows_checked;
   int model_marks;
   int model_rewalks;
   int model_overfills;
@@ -527,72 +563,129 @@ module erd_order_table_tb;
   int model_full;
   int model_unknown;
   int model_pending_rejects;
+  int model_same_round;
 
-  task automatic check_sub_slot();
-    if (rst_n && eval_all_apply_valid_a0) begin
-      pending = predict(eval_all_apply_event_a0, plan_w[4]);
-      if (eval_all_apply_event_a0.kind inside {EVENT_ORDER, EVENT_REPORT}) begin
-        check(otable_expo_hit_a0 == pending.expo_hit, $sformatf("expo hit, set %0d", pending.set));
-        check(otable_expo_old_entry_a0 == pending.expo_old, "expo old entry");
-        check(otable_expo_new_entry_a0 == pending.expo_new, "expo new entry");
-      end else begin
-        check(!otable_expo_hit_a0, "no expo hit for visits and accesses");
+  function automatic logic [NOTIONAL_WIDTH-1:0] notional_after(input reservation_t change,
+                                                               input release_t product);
+    logic [NOTIONAL_SUM_WIDTH-1:0] released;
+    logic [NOTIONAL_SUM_WIDTH-1:0] floor;
+    released = NOTIONAL_SUM_WIDTH'(change.notional_base);
+    if (change.notional_release) released = released - (product.sum + product.carry);
+    floor = NOTIONAL_SUM_WIDTH'(change.notional_floor);
+    if (change.notional_floored && $signed(floor) > $signed(released)) released = floor;
+    return released[NOTIONAL_WIDTH-1:0];
+  endfunction
+
+  task automatic check_stages();
+    expect_t expected;
+    reservation_t report_change;
+    if (!rst_n || regs_all_init_active_q) return;
+
+    // L2: reservations and the release product
+    if (phase_q == 2'd2) begin
+      expected = plan_w[4].expected;
+      report_change = expected.accept ? otable_expo_report_accept_l2 : otable_expo_report_reject_l2;
+      if (expected.order_valid) begin
+        check(otable_expo_order_reservation_l2.applies == expected.order_applies, "order applies");
+        if (expected.order_applies) begin
+          check(otable_expo_order_reservation_l2.sell == expected.order_sell, "order side");
+        end
+        if (expected.order_terms && !expected.flags.unknown_order) begin
+          check(otable_expo_order_reservation_l2.quantity_after == expected.order_quantity_after,
+                $sformatf(
+                "order quantity after %0d, expected %0d",
+                otable_expo_order_reservation_l2.quantity_after,
+                expected.order_quantity_after
+                ));
+          check(notional_after(otable_expo_order_reservation_l2, otable_expo_release_l2
+                ) == expected.order_notional_after, "order notional after");
+          if (expected.order_before_known) begin
+            check(
+                otable_expo_order_reservation_l2.quantity_before == expected.order_quantity_before,
+                "order quantity before");
+            check(
+                otable_expo_order_reservation_l2.notional_before == expected.order_notional_before,
+                "order notional before");
+          end
+        end
+        check(otable_expo_same_entry_l2 == expected.same_entry, "same entry");
+      end
+      if (expected.report_valid) begin
+        check(report_change.applies == expected.report_hit, $sformatf(
+              "report applies %0d, expected %0d", report_change.applies, expected.report_hit));
+        if (expected.report_hit) begin
+          check(report_change.sell == expected.report_sell, "report side");
+          check(report_change.quantity_before == expected.report_quantity_before,
+                "report quantity before");
+          check(report_change.quantity_after == expected.report_quantity_after, $sformatf(
+                "report quantity after %0d, expected %0d",
+                report_change.quantity_after,
+                expected.report_quantity_after
+                ));
+          check(report_change.notional_before == expected.report_notional_before,
+                "report notional before");
+          check(notional_after(report_change, otable_expo_release_l2
+                ) == expected.report_notional_after, "report notional after");
+        end
+        if (expected.fill_release) begin
+          check(
+              otable_expo_release_l2.sum + otable_expo_release_l2.carry == expected.release_product,
+              "fill release product");
+        end
       end
     end
 
-    if (rst_n && eval_all_apply_valid_a1) begin
-      // verilator lint_off UNUSEDSIGNAL
-      lane_t event_lane;  // kind and type are read
-      // verilator lint_on UNUSEDSIGNAL
-      bit applies;
-      event_lane = eval_all_apply_report_a1 ? plan_w[4].report : plan_w[4].order;
-      applies = pending.change && eval_all_apply_accept_a1;
+    // L3: order flags
+    if (phase_q == 2'd3 && plan_w[4].order.kind == EVENT_ORDER) begin
+      expected = plan_w[4].expected;
+      check(otable_eval_flags_l3 == expected.flags, $sformatf(
+            "flags %b expected %b, type %0d",
+            otable_eval_flags_l3,
+            expected.flags,
+            plan_w[4].order.event_type
+            ));
+      if (expected.flags.duplicate) model_duplicates++;
+      if (expected.flags.set_full) model_full++;
+      if (expected.flags.unknown_order) model_unknown++;
+      if (expected.flags.cancel_pending || expected.flags.replace_pending) model_pending_rejects++;
+      if (plan_w[4].report.kind != EVENT_NONE) model_same_round++;
+    end
 
-      if (event_lane.kind == EVENT_ORDER) begin
-        check(otable_eval_flags_a1 == pending.flags, $sformatf(
-              "flags %b expected %b, type %0d set %0d",
-              otable_eval_flags_a1,
-              pending.flags,
-              event_lane.event_type,
-              pending.set
-              ));
-        if (pending.flags.duplicate) model_duplicates++;
-        if (pending.flags.set_full) model_full++;
-        if (pending.flags.unknown_order) model_unknown++;
-        if (pending.flags.cancel_pending || pending.flags.replace_pending) model_pending_rejects++;
-      end else begin
-        check(otable_eval_flags_a1 == '0, "no flags for report-lane events");
+    // L5: results of the report lane
+    if (phase_q == 2'd1) begin
+      expected = plan_w[5].expected;
+      check(otable_audit_report_hit_l5 == (expected.report_valid && expected.report_hit),
+            "report hit");
+      check(otable_audit_overfill_l5 == expected.overfill, "overfill");
+      check(otable_kill_rewalk_l5 == expected.rewalk, "rewalk");
+      check(otable_kill_visit_valid_l5 == expected.visit, "visit valid");
+      check(otable_kill_visit_mark_l5 == expected.mark, "visit mark");
+      if (expected.mark) begin
+        check(
+            otable_kill_visit_entry_l5.session == expected.marked.session
+              && otable_kill_visit_entry_l5.client_order_id == expected.marked.client_order_id
+              && otable_kill_visit_entry_l5.account == expected.marked.account
+              && otable_kill_visit_entry_l5.instrument == expected.marked.instrument
+              && otable_kill_visit_entry_l5.side == expected.marked.side,
+            "marked entry");
+        model_marks++;
       end
-      check(otable_audit_report_hit_a1 == pending.report_hit, "report hit");
-      check(otable_audit_overfill_a1 == pending.overfill, "overfill");
-      check(otable_kill_rewalk_a1 == pending.rewalk, "rewalk");
-      check(otable_kill_visit_mark_a1 == pending.mark, "visit mark");
-      check(otable_kill_visit_done_a1 == pending.done, "visit done");
-      check(otable_regs_read_valid_a1 == pending.regs_read, "register read valid");
-      if (pending.mark) check(otable_kill_visit_entry_a1 == pending.image, "visit entry");
-      if (pending.regs_read) begin
-        check(otable_regs_read_row_a1 == pending.read_row, $sformatf(
-              "register read set %0d way %0d", pending.set, pending.way));
+      check(otable_regs_read_valid_l5 == expected.read, "register read valid");
+      if (expected.read) begin
+        check(otable_regs_read_row_l5 == expected.read_row, "register read row");
       end
-      check(dut.history_push == applies, "one history push per applied change");
-      if (applies) begin
-        check(dut.image_a1.row == pending.image, $sformatf(
-              "post-image set %0d way %0d", pending.set, pending.way));
-        check(int'(dut.image_a1.way) == pending.way && int'(dut.image_a1.set) == pending.set,
-              "post-image set and way");
-        model_table[slot_key(pending.set, pending.way)] = pending.image;
-        applied_events++;
+      if (expected.rewalk) model_rewalks++;
+      if (expected.overfill) model_overfills++;
+      if (plan_w[5].order.kind != EVENT_NONE || plan_w[5].report.kind != EVENT_NONE) begin
+        windows_checked++;
       end
-      if (pending.mark) model_marks++;
-      if (pending.rewalk) model_rewalks++;
-      if (pending.overfill) model_overfills++;
     end
   endtask
 
   initial begin
     forever begin
       @(negedge clk);
-      check_sub_slot();
+      check_stages();
     end
   end
 
@@ -619,6 +712,7 @@ module erd_order_table_tb;
   task automatic send(input plan_t plan);
     add_products(plan);
     while (plan_queue.size() >= 2) @(posedge clk);
+    model_window(plan);
     plan_queue.push_back(plan);
   endtask
 
@@ -678,7 +772,7 @@ module erd_order_table_tb;
     send_pair(order_event(key_b, ORDER_REPLACE, SIDE_SELL, -40'sd280, 32'd20, 2), report_event(
               key_b, REPORT_REJECT, ORDER_CANCEL, 40'sd0, 32'd0, 1));
 
-    // Fill and replace of one order in adjacent sub-slots, both orders
+    // Fill and replace of one order in one round, both orders
     key_a = key_in_set(4'd6, 8'd3, 1'b0);
     send_order(order_event(key_a, ORDER_NEW, SIDE_BUY, 40'sd77, 32'd100, 0));
     send_pair(order_event(key_a, ORDER_REPLACE, SIDE_BUY, 40'sd78, 32'd90, 2), report_event(
@@ -775,7 +869,7 @@ module erd_order_table_tb;
     send_report(report_event(same_set[0], REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0));
     send_report(visit_event(4'd15));
 
-    // Walker: an order in sub-slot A fills a lower way of a killed scope just before the visit
+    // Walker: an order earlier in the round fills a lower way of a killed scope
     for (int index = 0; index < 3; index++) begin
       same_set[index] = key_in_set(4'd10, 8'(index + 12), index != 0);
     end
@@ -901,7 +995,11 @@ module erd_order_table_tb;
       end else if (chance(30)) begin
         plan.report = access_event(random_pool_set(), random_way(), 1'b0, TABLE_OPEN_ORDER);
       end else if (chance(5)) begin
+        // A written row takes the way that already holds its key, or a free way, so that the
+        // table keeps one way per key.
         order_entry_t row = '0;
+        int set;
+        int way = -1;
         key = pool_key(index);
         row.valid = 1'b1;
         row.session = key.session[SESSION_INDEX_WIDTH-1:0];
@@ -909,9 +1007,18 @@ module erd_order_table_tb;
         row.account = key.account;
         row.instrument = key.instrument;
         row.live.leaves = 32'd3;
-        plan.report = access_event(open_set_hash(row.session, row.client_order_id), random_way(),
-                                   1'b1, TABLE_OPEN_ORDER);
-        plan.write_row = 640'(row);
+        set = int'(open_set_hash(row.session, row.client_order_id));
+        for (int candidate = WAYS - 1; candidate >= 0; candidate--) begin
+          if (!model_row(set, candidate).valid) way = candidate;
+        end
+        for (int candidate = WAYS - 1; candidate >= 0; candidate--) begin
+          if (same_key(model_row(set, candidate), order_event(key, ORDER_NEW, SIDE_BUY, '0, '0, 0)))
+            way = candidate;
+        end
+        if (way >= 0) begin
+          plan.report = access_event(OPEN_SET_WIDTH'(set), WAY_WIDTH'(way), 1'b1, TABLE_OPEN_ORDER);
+          plan.write_row = 640'(row);
+        end
       end
       send(plan);
     end
@@ -933,7 +1040,8 @@ module erd_order_table_tb;
   initial begin
     passed = 0;
     failed = 0;
-    applied_events = 0;
+    windows_checked = 0;
+    model_same_round = 0;
     model_marks = 0;
     model_rewalks = 0;
     model_overfills = 0;
@@ -957,8 +1065,8 @@ module erd_order_table_tb;
     random_traffic();
     sweep_table();
 
-    $display("order_table: %0d applied, %0d marks, %0d duplicates, %0d set full, %0d unknown",
-             applied_events, model_marks, model_duplicates, model_full, model_unknown);
+    $display("order_table: %0d windows, %0d marks, %0d duplicates, %0d set full, %0d unknown",
+             windows_checked, model_marks, model_duplicates, model_full, model_unknown);
     $display("order_table: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "order_table: failures");
     $finish;
