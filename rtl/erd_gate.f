@@ -9,6 +9,7 @@ rtl/erd_booth_pp.sv
 rtl/erd_dadda_tree.sv
 rtl/erd_prefix_add.sv
 rtl/erd_booth_mul.sv
+rtl/erd_product_chain.sv
 rtl/erd_fwd_history.sv
 rtl/erd_egress_skid.sv
 rtl/erd_ingress.sv

@@ -326,7 +326,6 @@ module erd_gate
   erd_notional_mul u_notional_mul (
       .clk                            (clk),
       .rst_n                          (gate_rst_n),
-      .ingress_all_phase_q            (ingress_all_phase_q),
       .ingress_all_order_w2           (ingress_all_order_w2),
       .ingress_all_report_w2          (ingress_all_report_w2),
       .tables_all_order_instrument_w2 (tables_all_order_instrument_w2),

@@ -2,33 +2,33 @@
 module erd_notional_mul
   import erd_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic             [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input  logic             clk,
+    input  logic             rst_n,
     // Only prices, quantities, the side and the product operands are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  lane_t                              ingress_all_order_w2,
-    input  lane_t                              ingress_all_report_w2,
-    input  instrument_row_t                    tables_all_order_instrument_w2,
-    input  instrument_row_t                    tables_all_report_instrument_w2,
-    input  ref_row_t                           price_all_order_ref_w2,
+    input  lane_t            ingress_all_order_w2,
+    input  lane_t            ingress_all_report_w2,
+    input  instrument_row_t  tables_all_order_instrument_w2,
+    input  instrument_row_t  tables_all_report_instrument_w2,
+    input  ref_row_t         price_all_order_ref_w2,
     // verilator lint_on UNUSEDSIGNAL
-    output static_products_t                   mul_eval_checks_w4,
-    output order_products_t                    mul_all_order_products_w4,
-    output report_products_t                   mul_all_report_products_w4
+    output static_products_t mul_eval_checks_w4,
+    output order_products_t  mul_all_order_products_w4,
+    output report_products_t mul_all_report_products_w4
 );
 
   // SCHEDULE
   // Each multiplier runs one two-product chain per window. The first product is issued in phase 1
   // of W+2 from the operand registers and lands in phase 0 of W+3, where the second is issued. That
   // one lands in phase 3 of W+3, the last cycle before the results are registered for W+4. With
-  // three stages there is no spare cycle in the chain, so a multiplier cannot take a second chain.
-  // The collar bound is a single product and takes phase 2 of the tick multiplier.
+  // three stages there is no spare cycle in the chain, so a multiplier cannot take a second chain
+  // and the four chains need four multipliers. The collar bound is a single product and takes
+  // phase 2 of the tick multiplier.
   localparam int unsigned STAGES = 3;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_SECOND = 2'd0;  // also loads the operands
-  localparam logic [PHASE_WIDTH-1:0] PHASE_FIRST = 2'd1;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_COLLAR = 2'd2;
-  localparam logic [PHASE_WIDTH-1:0] PHASE_RESULTS = 2'd3;
+  localparam int unsigned PHASE_SECOND = 0;  // also loads the operands
+  localparam int unsigned PHASE_FIRST = 1;  // also scales the collar field
+  localparam int unsigned PHASE_COLLAR = 2;
+  localparam int unsigned PHASE_RESULTS = 3;
 
   // WIDTHS
   localparam int unsigned MULTIPLIER_FIELD_WIDTH = $bits(tables_all_order_instrument_w2.multiplier);
@@ -104,10 +104,15 @@ module erd_notional_mul
 
   localparam int unsigned SCALE_TERMS = scale_term_count();
 
+  // PHASE
+  logic        [                PHASES-1:0] phase_one_hot_q;
+
   // OPERANDS OF W+2
   logic                                     operand_load;
+  logic                                     scale_load;
   logic                                     order_sell;
   logic        [    COLLAR_FIELD_WIDTH-1:0] order_collar_field;
+  logic        [             BPS_WIDTH-1:0] collar_bps_field_w2;
   logic        [      SCALED_BPS_WIDTH-1:0] scale_rows               [SCALE_TERMS];
   logic        [      SCALED_BPS_WIDTH-1:0] scale_sum;
   logic        [      SCALED_BPS_WIDTH-1:0] scale_carry;
@@ -143,28 +148,15 @@ module erd_notional_mul
   logic                                     collar_step_outside_w3;
   logic signed [        DISTANCE_WIDTH-1:0] collar_distance_w3;
 
-  // MULTIPLIERS
-  logic                                     order_mul_valid;
-  logic        [      NOTIONAL_A_WIDTH-1:0] order_mul_a;
-  logic        [      NOTIONAL_B_WIDTH-1:0] order_mul_b;
+  // PRODUCT CHAINS
+  logic                                     first_issue;
+  logic                                     collar_issue;
   logic                                     order_mul_out_valid;
   logic        [NOTIONAL_PRODUCT_WIDTH-1:0] order_mul_product;
-
-  logic                                     report_mul_valid;
-  logic        [      NOTIONAL_A_WIDTH-1:0] report_mul_a;
-  logic        [      NOTIONAL_B_WIDTH-1:0] report_mul_b;
   logic                                     report_mul_out_valid;
   logic        [NOTIONAL_PRODUCT_WIDTH-1:0] report_mul_product;
-
-  logic                                     tick_mul_valid;
-  logic        [          TICK_A_WIDTH-1:0] tick_mul_a;
-  logic        [          TICK_B_WIDTH-1:0] tick_mul_b;
   logic                                     tick_mul_out_valid;
   logic        [    TICK_PRODUCT_WIDTH-1:0] tick_mul_product;
-
-  logic                                     lot_mul_valid;
-  logic        [           LOT_A_WIDTH-1:0] lot_mul_a;
-  logic        [           LOT_B_WIDTH-1:0] lot_mul_b;
   logic                                     lot_mul_out_valid;
   logic        [     LOT_PRODUCT_WIDTH-1:0] lot_mul_product;
 
@@ -181,12 +173,27 @@ module erd_notional_mul
   logic                                     results_load;
   logic        [        NOTIONAL_WIDTH-1:0] report_notional_w4;
 
-  assign operand_load = ingress_all_phase_q == PHASE_SECOND;
-  assign carry_load = ingress_all_phase_q == PHASE_RESULTS;
+  // PHASE
+  // The unit keeps its own copy of the window phase, so no phase net comes in from ingress.
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      // verilator lint_off PINCONNECTEMPTY
+      .phase_q        (),                // only the one-hot decode is used
+      // verilator lint_on PINCONNECTEMPTY
+      .phase_one_hot_q(phase_one_hot_q)
+  );
+
+  assign operand_load = phase_one_hot_q[PHASE_SECOND];
+  assign scale_load = phase_one_hot_q[PHASE_FIRST];
+  assign first_issue = phase_one_hot_q[PHASE_FIRST];
+  assign collar_issue = phase_one_hot_q[PHASE_COLLAR];
+  assign carry_load = phase_one_hot_q[PHASE_RESULTS];
 
   // BASIS-POINT SCALE
   // BPS_SCALE is a constant, so b x BPS_SCALE is a fixed sum of shifted copies of b and needs no
-  // multiplier slot.
+  // multiplier slot. The field is registered first and scaled in phase 1, so the tree is not on a
+  // path from another unit.
   assign order_sell = ingress_all_order_w2.side != SIDE_BUY;
   assign order_collar_field = order_sell ? tables_all_order_instrument_w2.collar_sell
                                          : tables_all_order_instrument_w2.collar_buy;
@@ -194,7 +201,7 @@ module erd_notional_mul
   for (genvar term = 0; term < SCALE_TERMS; term++) begin : g_scale_term
     localparam int unsigned SHIFT = scale_term_shift(term);
 
-    assign scale_rows[term] = SCALED_BPS_WIDTH'(order_collar_field[BPS_WIDTH-1:0]) << SHIFT;
+    assign scale_rows[term] = SCALED_BPS_WIDTH'(collar_bps_field_w2) << SHIFT;
   end
 
   erd_dadda_tree #(
@@ -220,6 +227,11 @@ module erd_notional_mul
 
   // OPERAND REGISTERS
   always_ff @(posedge clk) begin
+    if (operand_load) collar_bps_field_w2 <= order_collar_field[BPS_WIDTH-1:0];
+    if (scale_load) scaled_bps_w2 <= scaled_bps;
+  end
+
+  always_ff @(posedge clk) begin
     if (operand_load) order_magnitude_w2 <= magnitude(ingress_all_order_w2.price);
     if (operand_load) order_quantity_w2 <= ingress_all_order_w2.quantity;
     if (operand_load) order_multiplier_w2 <= tables_all_order_instrument_w2.multiplier;
@@ -228,7 +240,6 @@ module erd_notional_mul
     if (operand_load) lot_recip_w2 <= tables_all_order_instrument_w2.lot_recip;
     if (operand_load) lot_size_w2 <= tables_all_order_instrument_w2.lot_size;
     if (operand_load) reference_magnitude_w2 <= magnitude(price_all_order_ref_w2.price);
-    if (operand_load) scaled_bps_w2 <= scaled_bps;
     if (operand_load) report_magnitude_w2 <= magnitude(ingress_all_report_w2.price);
     if (operand_load) report_quantity_w2 <= ingress_all_report_w2.quantity;
     if (operand_load) report_multiplier_w2 <= tables_all_report_instrument_w2.multiplier;
@@ -256,127 +267,87 @@ module erd_notional_mul
   end
 
   // ORDER NOTIONAL: U = |price| x multiplier, then N = quantity x U
-  always_comb begin
-    order_mul_valid = 1'b0;
-    order_mul_a = NOTIONAL_A_WIDTH'(order_magnitude_w2);
-    order_mul_b = NOTIONAL_B_WIDTH'(order_multiplier_w2);
-    if (operand_load && order_mul_out_valid) begin
-      order_mul_valid = 1'b1;
-      order_mul_a = order_mul_product[UNIT_NOTIONAL_WIDTH-1:0];
-      order_mul_b = order_quantity_w2;
-    end else if (ingress_all_phase_q == PHASE_FIRST) begin
-      order_mul_valid = 1'b1;
-    end
-  end
-
-  erd_booth_mul #(
-      .A_WIDTH (NOTIONAL_A_WIDTH),
-      .B_WIDTH (NOTIONAL_B_WIDTH),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0),
-      .STAGES  (STAGES)
-  ) u_order_mul (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (order_mul_valid),
-      .in_a       (order_mul_a),
-      .in_b       (order_mul_b),
-      .out_valid  (order_mul_out_valid),
-      .out_product(order_mul_product)
+  erd_product_chain #(
+      .A_WIDTH    (NOTIONAL_A_WIDTH),
+      .B_WIDTH    (NOTIONAL_B_WIDTH),
+      .CARRY_SHIFT(0),
+      .STAGES     (STAGES)
+  ) u_order_chain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_issue  (first_issue),
+      .first_a      (NOTIONAL_A_WIDTH'(order_magnitude_w2)),
+      .first_b      (NOTIONAL_B_WIDTH'(order_multiplier_w2)),
+      .second_slot  (operand_load),
+      .second_b     (order_quantity_w2),
+      .single_issue (1'b0),
+      .single_a     ('0),
+      .single_b     ('0),
+      .product_valid(order_mul_out_valid),
+      .product      (order_mul_product)
   );
 
   // REPORT NOTIONAL: same chain on the carried price and quantity
-  always_comb begin
-    report_mul_valid = 1'b0;
-    report_mul_a = NOTIONAL_A_WIDTH'(report_magnitude_w2);
-    report_mul_b = NOTIONAL_B_WIDTH'(report_multiplier_w2);
-    if (operand_load && report_mul_out_valid) begin
-      report_mul_valid = 1'b1;
-      report_mul_a = report_mul_product[UNIT_NOTIONAL_WIDTH-1:0];
-      report_mul_b = report_quantity_w2;
-    end else if (ingress_all_phase_q == PHASE_FIRST) begin
-      report_mul_valid = 1'b1;
-    end
-  end
-
-  erd_booth_mul #(
-      .A_WIDTH (NOTIONAL_A_WIDTH),
-      .B_WIDTH (NOTIONAL_B_WIDTH),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0),
-      .STAGES  (STAGES)
-  ) u_report_mul (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (report_mul_valid),
-      .in_a       (report_mul_a),
-      .in_b       (report_mul_b),
-      .out_valid  (report_mul_out_valid),
-      .out_product(report_mul_product)
+  erd_product_chain #(
+      .A_WIDTH    (NOTIONAL_A_WIDTH),
+      .B_WIDTH    (NOTIONAL_B_WIDTH),
+      .CARRY_SHIFT(0),
+      .STAGES     (STAGES)
+  ) u_report_chain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_issue  (first_issue),
+      .first_a      (NOTIONAL_A_WIDTH'(report_magnitude_w2)),
+      .first_b      (NOTIONAL_B_WIDTH'(report_multiplier_w2)),
+      .second_slot  (operand_load),
+      .second_b     (report_quantity_w2),
+      .single_issue (1'b0),
+      .single_a     ('0),
+      .single_b     ('0),
+      .product_valid(report_mul_out_valid),
+      .product      (report_mul_product)
   );
 
   // TICK: q = (|price| x tick_recip) >> TICK_RECIP_SHIFT, then q x tick_size, collar bound between
-  always_comb begin
-    tick_mul_valid = 1'b0;
-    tick_mul_a = tick_recip_w2;
-    tick_mul_b = order_magnitude_w2;
-    if (operand_load && tick_mul_out_valid) begin
-      tick_mul_valid = 1'b1;
-      tick_mul_a = TICK_A_WIDTH'(tick_mul_product[TICK_RECIP_SHIFT+:TICK_QUOTIENT_WIDTH]);
-      tick_mul_b = TICK_B_WIDTH'(tick_size_w2);
-    end else if (ingress_all_phase_q == PHASE_FIRST) begin
-      tick_mul_valid = 1'b1;
-    end else if (ingress_all_phase_q == PHASE_COLLAR) begin
-      tick_mul_valid = 1'b1;
-      tick_mul_a = TICK_A_WIDTH'(scaled_bps_w2);
-      tick_mul_b = reference_magnitude_w2;
-    end
-  end
-
-  erd_booth_mul #(
-      .A_WIDTH (TICK_A_WIDTH),
-      .B_WIDTH (TICK_B_WIDTH),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0),
-      .STAGES  (STAGES)
-  ) u_tick_mul (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (tick_mul_valid),
-      .in_a       (tick_mul_a),
-      .in_b       (tick_mul_b),
-      .out_valid  (tick_mul_out_valid),
-      .out_product(tick_mul_product)
+  erd_product_chain #(
+      .A_WIDTH    (TICK_A_WIDTH),
+      .B_WIDTH    (TICK_B_WIDTH),
+      .CARRY_SHIFT(TICK_RECIP_SHIFT),
+      .STAGES     (STAGES)
+  ) u_tick_chain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_issue  (first_issue),
+      .first_a      (tick_recip_w2),
+      .first_b      (order_magnitude_w2),
+      .second_slot  (operand_load),
+      .second_b     (TICK_B_WIDTH'(tick_size_w2)),
+      .single_issue (collar_issue),
+      .single_a     (TICK_A_WIDTH'(scaled_bps_w2)),
+      .single_b     (reference_magnitude_w2),
+      .product_valid(tick_mul_out_valid),
+      .product      (tick_mul_product)
   );
 
   // LOT: q = (quantity x lot_recip) >> LOT_RECIP_SHIFT, then q x lot_size
-  always_comb begin
-    lot_mul_valid = 1'b0;
-    lot_mul_a = lot_recip_w2;
-    lot_mul_b = order_quantity_w2;
-    if (operand_load && lot_mul_out_valid) begin
-      lot_mul_valid = 1'b1;
-      lot_mul_a = LOT_A_WIDTH'(lot_mul_product[LOT_RECIP_SHIFT+:LOT_QUOTIENT_WIDTH]);
-      lot_mul_b = LOT_B_WIDTH'(lot_size_w2);
-    end else if (ingress_all_phase_q == PHASE_FIRST) begin
-      lot_mul_valid = 1'b1;
-    end
-  end
-
-  erd_booth_mul #(
-      .A_WIDTH (LOT_A_WIDTH),
-      .B_WIDTH (LOT_B_WIDTH),
-      .A_SIGNED(1'b0),
-      .B_SIGNED(1'b0),
-      .STAGES  (STAGES)
-  ) u_lot_mul (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (lot_mul_valid),
-      .in_a       (lot_mul_a),
-      .in_b       (lot_mul_b),
-      .out_valid  (lot_mul_out_valid),
-      .out_product(lot_mul_product)
+  erd_product_chain #(
+      .A_WIDTH    (LOT_A_WIDTH),
+      .B_WIDTH    (LOT_B_WIDTH),
+      .CARRY_SHIFT(LOT_RECIP_SHIFT),
+      .STAGES     (STAGES)
+  ) u_lot_chain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_issue  (first_issue),
+      .first_a      (lot_recip_w2),
+      .first_b      (order_quantity_w2),
+      .second_slot  (operand_load),
+      .second_b     (LOT_B_WIDTH'(lot_size_w2)),
+      .single_issue (1'b0),
+      .single_a     ('0),
+      .single_b     ('0),
+      .product_valid(lot_mul_out_valid),
+      .product      (lot_mul_product)
   );
 
   // UNIT NOTIONAL HOLD
@@ -393,7 +364,7 @@ module erd_notional_mul
   assign collar_bps_bound = tick_mul_product[BPS_SHIFT+:BOUND_WIDTH];
   assign collar_bps_limit = {1'b0, collar_bps_bound};
   assign collar_bps_outside = COLLAR_COMPARE_WIDTH'(collar_distance_w3) > collar_bps_limit;
-  assign collar_hold = ingress_all_phase_q == PHASE_FIRST && tick_mul_out_valid;
+  assign collar_hold = phase_one_hot_q[PHASE_FIRST] && tick_mul_out_valid;
 
   always_ff @(posedge clk) begin
     if (collar_hold)

@@ -42,6 +42,14 @@ module erd_booth_mul_tb;
   localparam bit RECODER_SIGNED[RECODERS] = '{1, 0, 1, 0, 0, 1};
   localparam int RECODER_VECTORS = 4096;
 
+  // Two dependent products per four-cycle window, as the notional unit runs them
+  localparam int CHAINS = 3;
+  localparam int CHAIN_A_WIDTH[CHAINS] = '{64, 41, 33};
+  localparam int CHAIN_B_WIDTH[CHAINS] = '{32, 40, 32};
+  localparam int CHAIN_SHIFT[CHAINS] = '{0, 40, 32};
+  localparam int CHAIN_WINDOWS = 3000;
+  localparam int CHAIN_STAGES = 3;
+
   localparam int CORNERS = 10;
   localparam int WIDE = 128;
 
@@ -64,6 +72,9 @@ module erd_booth_mul_tb;
   int unsigned recoder_passed[RECODERS];
   int unsigned recoder_failed[RECODERS];
   bit recoder_done[RECODERS];
+  int unsigned chain_passed[CHAINS];
+  int unsigned chain_failed[CHAINS];
+  bit chain_done[CHAINS];
 
   // CLOCK AND CYCLE COUNT
   initial clk = 1'b0;
@@ -298,6 +309,165 @@ module erd_booth_mul_tb;
     assign multiplier_passed[config_index] = passed;
     assign multiplier_failed[config_index] = failed;
     assign multiplier_done[config_index]   = done;
+  end
+
+  // PRODUCT CHAINS
+  for (genvar config_index = 0; config_index < CHAINS; config_index++) begin : g_chain
+    localparam int A_WIDTH = CHAIN_A_WIDTH[config_index];
+    localparam int B_WIDTH = CHAIN_B_WIDTH[config_index];
+    localparam int SHIFT = CHAIN_SHIFT[config_index];
+    localparam int PRODUCT_WIDTH = A_WIDTH + B_WIDTH;
+
+    typedef struct {
+      logic [PRODUCT_WIDTH-1:0] product;
+      int unsigned              cycle;
+    } expected_t;
+
+    logic        [              1:0] phase_q;
+    logic        [      A_WIDTH-1:0] first_a;
+    logic        [      B_WIDTH-1:0] first_b;
+    logic        [      B_WIDTH-1:0] second_b;
+    logic        [      A_WIDTH-1:0] single_a;
+    logic        [      B_WIDTH-1:0] single_b;
+    logic                            product_valid;
+    logic        [PRODUCT_WIDTH-1:0] product;
+
+    expected_t                       expected      [$];
+    logic        [PRODUCT_WIDTH-1:0] first_product;
+    int unsigned                     first_cycle;
+    bit                              first_seen;
+    int unsigned                     windows;
+    int unsigned                     passed;
+    int unsigned                     failed;
+    bit                              done;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) phase_q <= '0;
+      else phase_q <= phase_q + 1'b1;
+    end
+
+    erd_product_chain #(
+        .A_WIDTH    (A_WIDTH),
+        .B_WIDTH    (B_WIDTH),
+        .CARRY_SHIFT(SHIFT),
+        .STAGES     (CHAIN_STAGES)
+    ) u_dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .first_issue  (phase_q == 2'd1),
+        .first_a      (first_a),
+        .first_b      (first_b),
+        .second_slot  (phase_q == 2'd0),
+        .second_b     (second_b),
+        .single_issue (phase_q == 2'd2),
+        .single_a     (single_a),
+        .single_b     (single_b),
+        .product_valid(product_valid),
+        .product      (product)
+    );
+
+    function automatic logic [PRODUCT_WIDTH-1:0] reference(logic [A_WIDTH-1:0] a,
+                                                           logic [B_WIDTH-1:0] b);
+      return PRODUCT_WIDTH'(a) * PRODUCT_WIDTH'(b);
+    endfunction
+
+    function automatic void fail(string message);
+      failed++;
+      if (failed <= REPORT_LIMIT) $display("ERROR chain%0d %0s", config_index, message);
+    endfunction
+
+    // SCHEDULE MONITOR
+    // The second product is issued only when a first product was issued three cycles earlier
+    // since the last reset.
+    initial begin
+      logic [A_WIDTH-1:0] carried;
+      first_seen = 1'b0;
+      forever begin
+        @(posedge clk or negedge rst_n);
+        if (!rst_n) begin
+          expected.delete();
+          first_seen = 1'b0;
+        end else begin
+          case (phase_q)
+            2'd0: begin
+              if (first_seen && cycle - first_cycle == CHAIN_STAGES) begin
+                carried = A_WIDTH'(first_product >> SHIFT);
+                expected.push_back('{reference(carried, second_b), cycle + CHAIN_STAGES});
+              end
+            end
+            2'd1: begin
+              first_product = reference(first_a, first_b);
+              first_cycle = cycle;
+              first_seen = 1'b1;
+              expected.push_back('{first_product, cycle + CHAIN_STAGES});
+            end
+            2'd2: expected.push_back('{reference(single_a, single_b), cycle + CHAIN_STAGES});
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    // OUTPUT CHECK
+    initial begin
+      expected_t head;
+      forever begin
+        @(negedge clk);
+        if (!rst_n) begin
+          if (product_valid) fail("product_valid asserted during reset");
+        end else if (product_valid) begin
+          if (expected.size() == 0) begin
+            fail($sformatf("unexpected product %h at cycle %0d", product, cycle));
+          end else begin
+            head = expected.pop_front();
+            if (product !== head.product) begin
+              fail($sformatf("cycle %0d gives %h, expected %h", cycle, product, head.product));
+            end else if (cycle != head.cycle) begin
+              fail($sformatf("product %h at cycle %0d, expected %0d", product, cycle, head.cycle));
+            end else begin
+              passed++;
+            end
+          end
+        end else if (expected.size() != 0 && expected[0].cycle == cycle) begin
+          fail($sformatf("no product at cycle %0d", cycle));
+          void'(expected.pop_front());
+        end
+      end
+    end
+
+    // STIMULUS
+    // Operands change in phase 1, after the second product of the window has taken second_b.
+    initial begin
+      process::self().srandom(SEED + 400 + config_index);
+      passed = 0;
+      failed = 0;
+      done = 1'b0;
+      windows = 0;
+      first_a = '0;
+      first_b = '0;
+      second_b = '0;
+      single_a = '0;
+      single_b = '0;
+      wait (rst_n === 1'b1);
+      while (windows < CHAIN_WINDOWS) begin
+        @(negedge clk);
+        if (rst_n && phase_q == 2'd1) begin
+          first_a  = A_WIDTH'(random_operand(A_WIDTH));
+          first_b  = B_WIDTH'(random_operand(B_WIDTH));
+          second_b = B_WIDTH'(random_operand(B_WIDTH));
+          single_a = A_WIDTH'(random_operand(A_WIDTH));
+          single_b = B_WIDTH'(random_operand(B_WIDTH));
+          windows++;
+        end
+      end
+      repeat (2 * CHAIN_STAGES + 4) @(negedge clk);
+      if (passed < 2 * CHAIN_WINDOWS) fail($sformatf("only %0d products checked", passed));
+      done = 1'b1;
+    end
+
+    assign chain_passed[config_index] = passed;
+    assign chain_failed[config_index] = failed;
+    assign chain_done[config_index]   = done;
   end
 
   // STANDALONE CARRY-SAVE TREES
@@ -627,6 +797,7 @@ module erd_booth_mul_tb;
     for (int index = 0; index < FUSED; index++) if (!fused_done[index]) return 1'b0;
     for (int index = 0; index < ADDERS; index++) if (!adder_done[index]) return 1'b0;
     for (int index = 0; index < RECODERS; index++) if (!recoder_done[index]) return 1'b0;
+    for (int index = 0; index < CHAINS; index++) if (!chain_done[index]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -669,6 +840,10 @@ module erd_booth_mul_tb;
     for (int index = 0; index < RECODERS; index++) begin
       passed += recoder_passed[index];
       failed += recoder_failed[index];
+    end
+    for (int index = 0; index < CHAINS; index++) begin
+      passed += chain_passed[index];
+      failed += chain_failed[index];
     end
 
     $display("booth: %0d passed, %0d failed", passed, failed);
