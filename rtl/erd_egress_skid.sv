@@ -8,17 +8,17 @@ module erd_egress_skid
     input logic rst_n,
 
     // CLIENT BEATS
-    input  logic                      client_push_valid,
-    input  logic [    BEAT_WIDTH-1:0] client_push_data,
-    input  logic                      client_push_last,
-    input  logic [SEQUENCE_WIDTH-1:0] client_push_sequence,
-    output logic                      client_pop,
-    output logic [   COUNT_WIDTH-1:0] client_free_count,
+    input  logic                   client_push_valid,
+    input  logic [ BEAT_WIDTH-1:0] client_push_data,
+    output logic                   client_pop,
+    output logic [COUNT_WIDTH-1:0] client_free_count,
 
     // GATE CANCELS
-    input  logic         kill_ingress_cancel_valid,
-    input  order_beat0_t kill_ingress_cancel_record,
-    output logic         ingress_kill_cancel_ready,
+    input logic kill_ingress_cancel_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input order_beat0_t kill_ingress_cancel_record,  // kind, type and client data are fixed
+    // verilator lint_on UNUSEDSIGNAL
+    output logic ingress_kill_cancel_ready,
 
     // EGRESS
     output logic                         m_egress_tvalid,
@@ -28,15 +28,20 @@ module erd_egress_skid
     output logic [EGRESS_USER_WIDTH-1:0] m_egress_tuser
 );
 
-  // Entry layout, low bits first: beat, last flag, sequence number.
-  localparam int LAST_BIT = BEAT_WIDTH;
-  localparam int SEQUENCE_LSB = BEAT_WIDTH + 1;
-  localparam int ENTRY_WIDTH = SEQUENCE_LSB + SEQUENCE_WIDTH;
+  // Fields of a gate cancel that come from the open-order entry
+  typedef struct packed {
+    logic [COID_WIDTH-1:0] client_order_id;
+    logic [INSTRUMENT_FIELD_WIDTH-1:0] instrument;
+    logic [ACCOUNT_FIELD_WIDTH-1:0] account;
+    logic [SESSION_FIELD_WIDTH-1:0] session;
+    logic sell;
+  } cancel_keys_t;
 
   // SKID
-  logic [ENTRY_WIDTH-1:0] skid_push_entry;
   logic skid_head_valid;
-  logic [ENTRY_WIDTH-1:0] skid_head_entry;
+  logic [BEAT_WIDTH-1:0] skid_head_beat;
+  logic client_second_q;  // the head is the last beat of its record
+  logic [SEQUENCE_WIDTH-1:0] client_sequence_q;
 
   // Room is checked before a first beat is taken, so a push always finds a free entry.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,7 +52,8 @@ module erd_egress_skid
   // CANCEL HOLD
   logic cancel_valid_q;
   logic cancel_take;
-  order_beat0_t cancel_record_q;
+  cancel_keys_t cancel_keys_q;
+  order_beat0_t cancel_beat;
   logic cancel_second_q;
   logic [SEQUENCE_WIDTH-1:0] cancel_sequence_q;
 
@@ -61,23 +67,40 @@ module erd_egress_skid
   egress_user_t merge_user;
 
   // SKID
-  assign skid_push_entry = {client_push_sequence, client_push_last, client_push_data};
-
   erd_fifo #(
       .DEPTH(SKID_DEPTH),
-      .WIDTH(ENTRY_WIDTH)
+      .WIDTH(BEAT_WIDTH)
   ) u_skid (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(client_push_valid),
       .push_ready(skid_push_ready),
-      .push_data (skid_push_entry),
+      .push_data (client_push_data),
       .pop_valid (skid_head_valid),
       .pop_ready (client_pop),
-      .pop_data  (skid_head_entry),
+      .pop_data  (skid_head_beat),
       .fill_count(skid_fill_count),
       .free_count(client_free_count)
   );
+
+  // CLIENT RECORD POSITION
+  // Every client record is pushed as exactly two beats and numbered in push order from 0, so the
+  // last flag and the sequence number follow from the pops and are not stored per entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_second_q <= 1'b0;
+    end else if (client_pop) begin
+      client_second_q <= !client_second_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_sequence_q <= '0;
+    end else if (client_pop && client_second_q) begin
+      client_sequence_q <= client_sequence_q + 1'b1;
+    end
+  end
 
   // CANCEL HOLD
   assign ingress_kill_cancel_ready = !cancel_valid_q;
@@ -92,7 +115,24 @@ module erd_egress_skid
   end
 
   always_ff @(posedge clk) begin
-    if (cancel_take) cancel_record_q <= kill_ingress_cancel_record;
+    if (cancel_take) begin
+      cancel_keys_q.client_order_id <= kill_ingress_cancel_record.client_order_id;
+      cancel_keys_q.instrument      <= kill_ingress_cancel_record.instrument;
+      cancel_keys_q.account         <= kill_ingress_cancel_record.account;
+      cancel_keys_q.session         <= kill_ingress_cancel_record.session;
+      cancel_keys_q.sell            <= kill_ingress_cancel_record.side != SIDE_BUY;
+    end
+  end
+
+  always_comb begin
+    cancel_beat                 = '0;
+    cancel_beat.kind            = KIND_ORDER;
+    cancel_beat.order_type      = ORDER_CANCEL;
+    cancel_beat.side            = cancel_keys_q.sell ? SIDE_SELL : SIDE_BUY;
+    cancel_beat.session         = cancel_keys_q.session;
+    cancel_beat.account         = cancel_keys_q.account;
+    cancel_beat.instrument      = cancel_keys_q.instrument;
+    cancel_beat.client_order_id = cancel_keys_q.client_order_id;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,14 +164,14 @@ module erd_egress_skid
 
   always_comb begin
     if (merge_pick_cancel) begin
-      m_egress_tdata = cancel_second_q ? '0 : BEAT_WIDTH'(cancel_record_q);
+      m_egress_tdata = cancel_second_q ? '0 : BEAT_WIDTH'(cancel_beat);
       m_egress_tlast = cancel_second_q;
       merge_user.sequence_number = cancel_sequence_q;
       merge_user.gate_originated = 1'b1;
     end else begin
-      m_egress_tdata = skid_head_entry[BEAT_WIDTH-1:0];
-      m_egress_tlast = skid_head_entry[LAST_BIT];
-      merge_user.sequence_number = skid_head_entry[SEQUENCE_LSB+:SEQUENCE_WIDTH];
+      m_egress_tdata = skid_head_beat;
+      m_egress_tlast = client_second_q;
+      merge_user.sequence_number = client_sequence_q;
       merge_user.gate_originated = 1'b0;
     end
   end

@@ -72,7 +72,6 @@ module erd_ingress
     output lane_t                         ingress_all_report_w4
 );
 
-  localparam logic [PHASE_WIDTH-1:0] FIRST_PHASE = '0;
   localparam logic [PHASE_WIDTH-1:0] LAST_PHASE = PHASE_WIDTH'(PHASES - 1);
   localparam int SKID_COUNT_WIDTH = $clog2(SKID_DEPTH) + 1;
   localparam logic [SKID_COUNT_WIDTH-1:0] ORDER_BEATS = SKID_COUNT_WIDTH'(2);
@@ -83,7 +82,8 @@ module erd_ingress
 
   // SCHEDULE
   logic         [CYCLE_STAMP_WIDTH-1:0] cycle_count_q;
-  logic                                 window_end;
+  logic                                 window_start_q;  // phase 0
+  logic                                 window_end_q;  // last phase
 
   // ORDER STREAM
   /* verilator lint_off UNUSEDSIGNAL */  // client data is forwarded on egress, never parsed
@@ -111,8 +111,13 @@ module erd_ingress
   lane_t                                order_w0_q;
   lane_t                                order_w0_d;
   logic                                 order_w0_en;
+  lane_t                                order_w1_q;
   logic                                 order_w1_en;
   lane_t                                order_w1_d;
+  lane_t                                order_w2_q;
+  lane_t                                order_w3_q;
+  lane_t                                order_w4_q;
+  lane_t                                order_w5_q;
 
   // REPORT STREAM
   /* verilator lint_off UNUSEDSIGNAL */  // exchange data and reserved bits are not parsed
@@ -129,6 +134,10 @@ module erd_ingress
   logic                                 report_lane_idle;
   lane_t                                report_fill_record;
   lane_t                                report_w1_d;
+  lane_t                                report_w1_q;
+  lane_t                                report_w2_q;
+  lane_t                                report_w3_q;
+  lane_t                                report_w4_q;
 
   // REFERENCE PRICE STREAM
   logic                                 ref_ready_q;
@@ -139,23 +148,37 @@ module erd_ingress
   // SKID
   logic                                 skid_push_valid;
   logic         [       BEAT_WIDTH-1:0] skid_push_data;
-  logic                                 skid_push_last;
   logic                                 skid_pop;
   logic         [ SKID_COUNT_WIDTH-1:0] skid_free_count;
   logic         [ SKID_COUNT_WIDTH-1:0] skid_free_d;
 
   // SCHEDULE
+  // The window edges are decoded a cycle ahead into flops of their own, because they enable every
+  // lane register and should not hang on the counter output that leaves the unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_count_q <= '0;
+      cycle_count_q  <= '0;
+      window_start_q <= 1'b1;
+      window_end_q   <= 1'b0;
     end else begin
-      cycle_count_q <= cycle_count_q + 1'b1;
+      cycle_count_q  <= cycle_count_q + 1'b1;
+      window_start_q <= cycle_count_q[PHASE_WIDTH-1:0] == LAST_PHASE;
+      window_end_q   <= cycle_count_q[PHASE_WIDTH-1:0] == LAST_PHASE - 1'b1;
     end
   end
 
   assign ingress_all_cycle_q = cycle_count_q;
   assign ingress_all_phase_q = cycle_count_q[PHASE_WIDTH-1:0];
-  assign window_end = ingress_all_phase_q == LAST_PHASE;
+
+  // LANE STAMP
+  // The arrival phase is the low end of the arrival cycle, so the lane registers keep only the
+  // cycle and the phase field is filled in at the outputs.
+  function automatic lane_t with_phase(lane_t lane);
+    lane_t stamped;
+    stamped = lane;
+    stamped.arrival_phase = lane.arrival_cycle[PHASE_WIDTH-1:0];
+    return stamped;
+  endfunction
 
   // ORDER HANDSHAKE
   assign order_beat0 = order_beat0_t'(s_order_tdata);
@@ -170,7 +193,7 @@ module erd_ingress
   // The cycle after a first beat always pushes one beat into the skid (the second beat or a zero
   // filler), so no first beat is taken there even when it opens a new window.
   assign order_started = order_w0_q.kind == EVENT_ORDER;
-  assign order_started_d = !window_end && (order_started || order_first_fire);
+  assign order_started_d = !window_end_q && (order_started || order_first_fire);
   assign skid_free_d = skid_free_count - SKID_COUNT_WIDTH'(skid_push_valid)
       + SKID_COUNT_WIDTH'(skid_pop);
   assign order_room_d = skid_free_d >= ORDER_BEATS;
@@ -224,7 +247,6 @@ module erd_ingress
     order_first_record.bad_field = order_beat0.order_type > ORDER_REPLACE
         || order_beat0.side > SIDE_SELL;
     order_first_record.framing_error = order_beat0.kind != KIND_ORDER || s_order_tlast;
-    order_first_record.arrival_phase = ingress_all_phase_q;
     order_first_record.arrival_cycle = ingress_all_cycle_q;
     order_first_record.tod = tod_ns;
     order_first_record.sequence_number = order_sequence_q;
@@ -251,8 +273,8 @@ module erd_ingress
   endfunction
 
   // A first beat at the last phase goes straight into w1, so its second beat lands there.
-  assign order_merge_w0 = order_slot_q && ingress_all_phase_q != FIRST_PHASE;
-  assign order_merge_w1 = order_slot_q && ingress_all_phase_q == FIRST_PHASE;
+  assign order_merge_w0 = order_slot_q && !window_start_q;
+  assign order_merge_w1 = order_slot_q && window_start_q;
 
   always_comb begin
     order_w0_d = order_w0_q;
@@ -269,20 +291,20 @@ module erd_ingress
     if (order_first_fire) order_w0_d = order_first_record;
   end
 
-  assign order_w0_en = window_end || order_first_fire || order_merge_w0;
+  assign order_w0_en = window_end_q || order_first_fire || order_merge_w0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_w0_q <= LANE_IDLE;
     end else if (order_w0_en) begin
-      order_w0_q <= window_end ? LANE_IDLE : order_w0_d;
+      order_w0_q <= window_end_q ? LANE_IDLE : order_w0_d;
     end
   end
 
   // ORDER LANE
-  assign order_w1_en = window_end || order_merge_w1;
-  assign order_w1_d = window_end ? order_w0_d : add_second_beat(
-      ingress_all_order_w1,
+  assign order_w1_en = window_end_q || order_merge_w1;
+  assign order_w1_d = window_end_q ? order_w0_d : add_second_beat(
+      order_w1_q,
       order_second_price,
       order_second_quantity,
       order_second_framing,
@@ -292,32 +314,38 @@ module erd_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingress_all_order_w1 <= LANE_IDLE;
+      order_w1_q <= LANE_IDLE;
     end else if (order_w1_en) begin
-      ingress_all_order_w1 <= order_w1_d;
+      order_w1_q <= order_w1_d;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingress_all_order_w2 <= LANE_IDLE;
-      ingress_all_order_w3 <= LANE_IDLE;
-      ingress_all_order_w4 <= LANE_IDLE;
-      ingress_all_order_w5 <= LANE_IDLE;
-    end else if (window_end) begin
-      ingress_all_order_w2 <= ingress_all_order_w1;
-      ingress_all_order_w3 <= ingress_all_order_w2;
-      ingress_all_order_w4 <= ingress_all_order_w3;
-      ingress_all_order_w5 <= ingress_all_order_w4;
+      order_w2_q <= LANE_IDLE;
+      order_w3_q <= LANE_IDLE;
+      order_w4_q <= LANE_IDLE;
+      order_w5_q <= LANE_IDLE;
+    end else if (window_end_q) begin
+      order_w2_q <= order_w1_q;
+      order_w3_q <= order_w2_q;
+      order_w4_q <= order_w3_q;
+      order_w5_q <= order_w4_q;
     end
   end
+
+  assign ingress_all_order_w1 = with_phase(order_w1_q);
+  assign ingress_all_order_w2 = with_phase(order_w2_q);
+  assign ingress_all_order_w3 = with_phase(order_w3_q);
+  assign ingress_all_order_w4 = with_phase(order_w4_q);
+  assign ingress_all_order_w5 = with_phase(order_w5_q);
 
   // REPORT HANDSHAKE
   assign report_beat = report_beat_t'(s_report_tdata);
 
   assign s_report_tready = report_ready_q && regs_ingress_open_q;
   assign report_fire = s_report_tvalid && s_report_tready;
-  assign report_started_d = !window_end && (report_w0_q.kind == EVENT_REPORT || report_fire);
+  assign report_started_d = !window_end_q && (report_w0_q.kind == EVENT_REPORT || report_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,32 +378,30 @@ module erd_ingress
     report_record.bad_field = report_beat.report_type > REPORT_UNSOLICITED
         || report_beat.request > ORDER_REPLACE;
     report_record.framing_error = report_beat.kind != KIND_REPORT || !s_report_tlast;
-    report_record.arrival_phase = ingress_all_phase_q;
     report_record.arrival_cycle = ingress_all_cycle_q;
     report_record.tod = tod_ns;
     report_record.sequence_number = report_sequence_q;
   end
 
   assign report_w0_d  = report_fire ? report_record : report_w0_q;
-  assign report_w0_en = window_end || report_fire;
+  assign report_w0_en = window_end_q || report_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_w0_q <= LANE_IDLE;
     end else if (report_w0_en) begin
-      report_w0_q <= window_end ? LANE_IDLE : report_w0_d;
+      report_w0_q <= window_end_q ? LANE_IDLE : report_w0_d;
     end
   end
 
   // REPORT-LANE FILL-INS
   assign report_lane_idle = report_w0_d.kind == EVENT_NONE;
-  assign ingress_kill_visit_taken = window_end && report_lane_idle && kill_ingress_visit_valid;
-  assign ingress_regs_access_taken = window_end && report_lane_idle && !kill_ingress_visit_valid
+  assign ingress_kill_visit_taken = window_end_q && report_lane_idle && kill_ingress_visit_valid;
+  assign ingress_regs_access_taken = window_end_q && report_lane_idle && !kill_ingress_visit_valid
       && regs_ingress_access_valid;
 
   always_comb begin
     report_fill_record               = LANE_IDLE;
-    report_fill_record.arrival_phase = LAST_PHASE;
     report_fill_record.arrival_cycle = ingress_all_cycle_q;
     report_fill_record.tod           = tod_ns;
     if (kill_ingress_visit_valid) begin
@@ -394,22 +420,27 @@ module erd_ingress
   // REPORT LANE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingress_all_report_w1 <= LANE_IDLE;
-      ingress_all_report_w2 <= LANE_IDLE;
-      ingress_all_report_w3 <= LANE_IDLE;
-      ingress_all_report_w4 <= LANE_IDLE;
-    end else if (window_end) begin
-      ingress_all_report_w1 <= report_w1_d;
-      ingress_all_report_w2 <= ingress_all_report_w1;
-      ingress_all_report_w3 <= ingress_all_report_w2;
-      ingress_all_report_w4 <= ingress_all_report_w3;
+      report_w1_q <= LANE_IDLE;
+      report_w2_q <= LANE_IDLE;
+      report_w3_q <= LANE_IDLE;
+      report_w4_q <= LANE_IDLE;
+    end else if (window_end_q) begin
+      report_w1_q <= report_w1_d;
+      report_w2_q <= report_w1_q;
+      report_w3_q <= report_w2_q;
+      report_w4_q <= report_w3_q;
     end
   end
+
+  assign ingress_all_report_w1 = with_phase(report_w1_q);
+  assign ingress_all_report_w2 = with_phase(report_w2_q);
+  assign ingress_all_report_w3 = with_phase(report_w3_q);
+  assign ingress_all_report_w4 = with_phase(report_w4_q);
 
   // REFERENCE PRICE
   assign s_ref_tready = ref_ready_q && regs_ingress_open_q;
   assign ref_fire = s_ref_tvalid && s_ref_tready;
-  assign ref_started_d = !window_end && (ref_started_q || ref_fire);
+  assign ref_started_d = !window_end_q && (ref_started_q || ref_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,15 +466,12 @@ module erd_ingress
   // The cycle after a first beat pushes the second beat, or zeros when it is missing.
   assign skid_push_valid = order_first_fire || order_slot_q;
   assign skid_push_data  = order_slot_q && !order_second_fire ? '0 : s_order_tdata;
-  assign skid_push_last  = order_slot_q;
 
   erd_egress_skid u_egress_skid (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .client_push_valid         (skid_push_valid),
       .client_push_data          (skid_push_data),
-      .client_push_last          (skid_push_last),
-      .client_push_sequence      (order_sequence_q),
       .client_pop                (skid_pop),
       .client_free_count         (skid_free_count),
       .kill_ingress_cancel_valid (kill_ingress_cancel_valid),

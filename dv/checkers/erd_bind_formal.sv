@@ -38,8 +38,6 @@ bind erd_egress_skid erd_egress_skid_formal_chk u_erd_egress_skid_formal_chk (
     .rst_n                     (rst_n),
     .client_push_valid         (client_push_valid),
     .client_push_data          (client_push_data),
-    .client_push_last          (client_push_last),
-    .client_push_sequence      (client_push_sequence),
     .client_pop                (client_pop),
     .client_free_count         (client_free_count),
     .kill_ingress_cancel_valid (kill_ingress_cancel_valid),

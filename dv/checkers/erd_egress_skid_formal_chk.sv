@@ -7,8 +7,6 @@ module erd_egress_skid_formal_chk
     input logic                                 rst_n,
     input logic                                 client_push_valid,
     input logic         [       BEAT_WIDTH-1:0] client_push_data,
-    input logic                                 client_push_last,
-    input logic         [   SEQUENCE_WIDTH-1:0] client_push_sequence,
     input logic                                 client_pop,
     input logic         [      COUNT_WIDTH-1:0] client_free_count,
     input logic                                 kill_ingress_cancel_valid,
@@ -38,6 +36,21 @@ module erd_egress_skid_formal_chk
   assign client_fire = egress_fire && !egress_user.gate_originated;
   assign gate_fire   = egress_fire && egress_user.gate_originated;
 
+  // CLIENT RECORD NUMBERING
+  // Client records are pushed as two beats each and numbered from 0 after reset.
+  logic push_second_q;
+  logic [SEQUENCE_WIDTH-1:0] push_sequence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_second_q   <= 1'b0;
+      push_sequence_q <= '0;
+    end else if (client_push_valid) begin
+      push_second_q <= !push_second_q;
+      if (push_second_q) push_sequence_q <= push_sequence_q + 1'b1;
+    end
+  end
+
   // CLIENT BEAT SCOREBOARD
   client_beat_t client_queue[$];
   client_beat_t client_head;
@@ -50,7 +63,7 @@ module erd_egress_skid_formal_chk
     end else begin
       if (client_fire && client_queue.size() != 0) void'(client_queue.pop_front());
       if (client_push_valid)
-        client_queue.push_back('{client_push_sequence, client_push_last, client_push_data});
+        client_queue.push_back('{push_sequence_q, push_second_q, client_push_data});
     end
   end
 

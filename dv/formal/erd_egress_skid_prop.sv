@@ -3,15 +3,13 @@ module erd_egress_skid_prop
 #(
     localparam int COUNT_WIDTH = $clog2(SKID_DEPTH) + 1
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              client_push_valid,
-    input logic         [    BEAT_WIDTH-1:0] client_push_data,
-    input logic                              client_push_last,
-    input logic         [SEQUENCE_WIDTH-1:0] client_push_sequence,
-    input logic                              kill_ingress_cancel_valid,
-    input order_beat0_t                      kill_ingress_cancel_record,
-    input logic                              m_egress_tready
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          client_push_valid,
+    input logic         [BEAT_WIDTH-1:0] client_push_data,
+    input logic                          kill_ingress_cancel_valid,
+    input order_beat0_t                  kill_ingress_cancel_record,
+    input logic                          m_egress_tready
 );
 
   localparam logic [COUNT_WIDTH-1:0] SKID_COUNT = COUNT_WIDTH'(SKID_DEPTH);
@@ -29,8 +27,6 @@ module erd_egress_skid_prop
       .rst_n                     (rst_n),
       .client_push_valid         (client_push_valid),
       .client_push_data          (client_push_data),
-      .client_push_last          (client_push_last),
-      .client_push_sequence      (client_push_sequence),
       .client_pop                (client_pop),
       .client_free_count         (client_free_count),
       .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
@@ -58,6 +54,35 @@ module erd_egress_skid_prop
   // Ingress takes a first beat only with room for the whole record.
   always_comb begin
     if (client_push_valid) no_overflow_m : assume (client_free_count != '0);
+  end
+
+  // A gate cancel carries only the keys of its entry.
+  order_beat0_t cancel_input;
+
+  assign cancel_input = kill_ingress_cancel_record;
+
+  always_comb begin
+    if (kill_ingress_cancel_valid) begin
+      cancel_kind_m : assume (cancel_input.kind == KIND_ORDER);
+      cancel_type_m : assume (cancel_input.order_type == ORDER_CANCEL);
+      cancel_side_m : assume (cancel_input.side == SIDE_BUY || cancel_input.side == SIDE_SELL);
+      cancel_data_m : assume (cancel_input.client_data == '0);
+    end
+  end
+
+  // CLIENT RECORD NUMBERING
+  // Ingress pushes every client record as two beats and numbers the records from 0 after reset.
+  logic push_second_q;
+  logic [SEQUENCE_WIDTH-1:0] push_sequence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_second_q   <= 1'b0;
+      push_sequence_q <= '0;
+    end else if (client_push_valid) begin
+      push_second_q <= !push_second_q;
+      if (push_second_q) push_sequence_q <= push_sequence_q + 1'b1;
+    end
   end
 
   // EGRESS BEATS
@@ -123,8 +148,8 @@ module erd_egress_skid_prop
 
   always_ff @(posedge clk) begin
     if (token_push) begin
-      token_last_q     <= client_push_last;
-      token_sequence_q <= client_push_sequence;
+      token_last_q     <= push_second_q;
+      token_sequence_q <= push_sequence_q;
     end
   end
 
@@ -217,12 +242,14 @@ module erd_egress_skid_prop
   // These tie the skid entries and the merge registers to the counts above so that k-induction
   // closes in a few steps. They reach into the block and are not requirements of it.
   localparam int INDEX_WIDTH = $clog2(SKID_DEPTH);
-  localparam int ENTRY_WIDTH = BEAT_WIDTH + 1 + SEQUENCE_WIDTH;
+  localparam int POSITION_WIDTH = SEQUENCE_WIDTH + 1;  // record number and beat within it
 
   logic last_record_gate_q;
   logic [INDEX_WIDTH-1:0] read_index;
   logic [INDEX_WIDTH-1:0] token_index;
-  logic [ENTRY_WIDTH-1:0] token_entry;
+  logic [POSITION_WIDTH-1:0] push_position;
+  logic [POSITION_WIDTH-1:0] pop_position;
+  logic [POSITION_WIDTH-1:0] token_position;
   logic [SKID_DEPTH-1:0] entry_occupied;
   logic [SKID_DEPTH-1:0] entry_token;
   logic [SKID_DEPTH-1:0] entry_at_token;
@@ -236,14 +263,16 @@ module erd_egress_skid_prop
     else if (egress_fire && m_egress_tlast) last_record_gate_q <= egress_user.gate_originated;
   end
 
-  assign read_index  = u_egress_skid.u_skid.read_pointer_q[INDEX_WIDTH-1:0];
+  assign read_index = u_egress_skid.u_skid.read_pointer_q[INDEX_WIDTH-1:0];
   assign token_index = read_index + token_ahead_q[INDEX_WIDTH-1:0];
-  assign token_entry = {token_sequence_q, token_last_q, token};
+  assign push_position = {push_sequence_q, push_second_q};
+  assign pop_position = {u_egress_skid.client_sequence_q, u_egress_skid.client_second_q};
+  assign token_position = {token_sequence_q, token_last_q};
 
   always_comb begin
     for (int slot = 0; slot < SKID_DEPTH; slot++) begin
       entry_occupied[slot] = {1'b0, INDEX_WIDTH'(slot) - read_index} < client_count_q;
-      entry_token[slot] = u_egress_skid.u_skid.entry_q[slot][BEAT_WIDTH-1:0] == token;
+      entry_token[slot] = u_egress_skid.u_skid.entry_q[slot] == token;
       entry_at_token[slot] = token_inside_q && INDEX_WIDTH'(slot) == token_index;
     end
   end
@@ -253,11 +282,15 @@ module erd_egress_skid_prop
       skid_count_i : assert (client_count_q <= SKID_COUNT);
       token_pushed_i : assert (!token_inside_q || token_pushed_q);
       token_entry_i :
-      assert (!token_inside_q || u_egress_skid.u_skid.entry_q[token_index] == token_entry);
+      assert (!token_inside_q || u_egress_skid.u_skid.entry_q[token_index] == token);
       token_unique_i : assert ((entry_occupied & entry_token) == (entry_occupied & entry_at_token));
+      token_position_i :
+      assert (!token_inside_q || token_position == pop_position + POSITION_WIDTH'(token_ahead_q));
+      client_position_i : assert (push_position == pop_position + POSITION_WIDTH'(client_count_q));
+      record_client_i : assert (u_egress_skid.client_second_q == (record_open_q && !record_gate_q));
 
       cancel_valid_i : assert (u_egress_skid.cancel_valid_q == cancel_held_q);
-      cancel_record_i : assert (!cancel_held_q || u_egress_skid.cancel_record_q == cancel_record_q);
+      cancel_record_i : assert (!cancel_held_q || u_egress_skid.cancel_beat == cancel_record_q);
       cancel_second_i : assert (u_egress_skid.cancel_second_q == cancel_second_q);
       cancel_sequence_i : assert (u_egress_skid.cancel_sequence_q == cancel_sequence_q);
       cancel_open_i : assert (!cancel_second_q || cancel_held_q && record_open_q && record_gate_q);
