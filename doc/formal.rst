@@ -83,6 +83,7 @@ erd_verdict_wheel    the cycle stamp steps by one every cycle, from any start va
 erd_verdict_wheel    a decide comes 2 to 30 cycles after its first beat (the gate decides within 19)
 erd_verdict_wheel    at most one order per four-cycle window among the orders not yet released
 erd_egress_skid      a client beat is pushed only while ``client_free_count`` is not zero
+erd_egress_skid      a gate cancel has kind 0x4F, type 1, side 0 or 1 and zero client data
 ===================  ==================================================================================
 
 We also ran the wheel proof with the decide window widened to 1 and to 31 cycles. Both fail
@@ -144,7 +145,9 @@ free_exact_a                ``client_free_count`` is SKID_DEPTH minus client bea
 pop_exact_a                 ``client_pop`` is high exactly when a client beat leaves on egress
 token_data_a                the tracked client beat leaves after exactly the client beats ahead of
                             it, with its data, last flag and sequence number (also token_last_a and
-                            token_sequence_a, ``client_order_a`` in SVA)
+                            token_sequence_a, ``client_order_a`` in SVA). The skid stores neither
+                            flag nor number, so both are expected from the beat's place in push
+                            order, two beats to a record and records numbered from 0
 token_once_a                no other client beat carries its value
 cancel_ready_a              ``ingress_kill_cancel_ready`` is high exactly when no cancel is held
 cancel_held_a               a gate beat leaves only while a cancel is held
