@@ -41,7 +41,9 @@ module erd_axil_master
     bit w_done;
     int unsigned resets;
 
-    while (write_busy) @(posedge clk);
+    // A transfer starts only out of reset, so that its valid never meets the clean-up of one that
+    // a reset cut short in the same time step.
+    while (write_busy || !rst_n) @(posedge clk);
     write_busy = 1'b1;
     resets = reset_count;
     aw_delay = max_skew == 0 ? 0 : $urandom_range(max_skew);
@@ -104,10 +106,9 @@ module erd_axil_master
                       output logic [1:0] resp);
     int unsigned resets;
 
-    while (read_busy) @(posedge clk);
+    while (read_busy || !rst_n) @(posedge clk);
     read_busy = 1'b1;
     resets = reset_count;
-    $display("DBG [%0t] read %h start resets %0d", $time, addr, resets);
     data = 'x;
     resp = 2'bxx;
 
@@ -118,7 +119,6 @@ module erd_axil_master
       if (resets != reset_count) break;
       if (arvalid && arready) begin
         arvalid <= 1'b0;
-        $display("DBG [%0t] read accepted", $time);
         break;
       end
     end
@@ -140,7 +140,6 @@ module erd_axil_master
       rready  <= 1'b0;
     end
     read_busy = 1'b0;
-    $display("DBG [%0t] read done resets %0d now %0d", $time, resets, reset_count);
   endtask
 
   // RESET
@@ -157,6 +156,10 @@ module erd_axil_master
     reset_count = 0;
   end
 
-  always @(negedge rst_n) reset_count++;
+  initial
+    forever begin
+      @(negedge rst_n);
+      reset_count++;
+    end
 
 endmodule

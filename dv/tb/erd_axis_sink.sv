@@ -1,6 +1,5 @@
 module erd_axis_sink #(
-    parameter int unsigned WIDTH = 256,
-    parameter string NAME = "sink"
+    parameter int unsigned WIDTH = 256
 ) (
     input  logic             clk,
     input  logic             rst_n,

@@ -1,6 +1,5 @@
 module erd_axis_source #(
-    parameter int unsigned WIDTH = 256,
-    parameter string NAME = "source"
+    parameter int unsigned WIDTH = 256
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -33,7 +32,6 @@ module erd_axis_source #(
   longint unsigned taken_cycle[int];  // by tag
   longint unsigned beats_taken;
   longint unsigned last_taken_cycle;
-  bit hold_in_reset;  // keep the queue through a reset instead of flushing it
   int idle_percent;  // random idle cycles between free-running beats
 
   // QUEUE ACCESS
@@ -92,7 +90,7 @@ module erd_axis_source #(
     beats_taken = 0;
     forever begin
       @(posedge clk);
-      if (!rst_n && !hold_in_reset) begin
+      if (!rst_n) begin
         flush();
         tvalid <= 1'b0;
         idle_count = 0;

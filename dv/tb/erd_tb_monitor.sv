@@ -36,8 +36,11 @@ module erd_tb_monitor
 );
   import erd_tb_pkg::*;
 
-  localparam int unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
-  localparam int unsigned ORDER_BEATS = 2;
+  localparam longint unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
+  localparam longint unsigned ORDER_BEATS = 2;
+  localparam longint unsigned SKID_BEATS = SKID_DEPTH;
+  localparam longint unsigned WINDOW_CYCLES = PHASES;
+  localparam longint unsigned INIT_CYCLES = INIT_ROWS;
 
   // RESET AND INIT TRACKING
   bit in_reset;
@@ -139,7 +142,7 @@ module erd_tb_monitor
                    s_report_tready,
                    s_ref_tready
                    ));
-        if (cycle < reset_rise_cycle + RESET_TAIL + INIT_ROWS)
+        if (cycle < reset_rise_cycle + RESET_TAIL + INIT_CYCLES)
           tb_error($sformatf(
                    "streams open %0d cycles after reset, before init could finish",
                    cycle - reset_rise_cycle
@@ -205,7 +208,7 @@ module erd_tb_monitor
       kill_pin_sampled = kill_pin;
 
       if (rst_n && streams_open) begin
-        window = (cycle - open_cycle) / PHASES;
+        window = (cycle - open_cycle) / WINDOW_CYCLES;
 
         // ORDER STREAM
         second_beat = order_second_due;
@@ -225,7 +228,7 @@ module erd_tb_monitor
           order_second_due = 1'b0;
         end else if (new_window(window, order_window, order_started)) begin
           if (!s_order_tready && check_order_room &&
-            skid_in_beats - skid_out_beats + ORDER_BEATS <= SKID_DEPTH)
+            skid_in_beats - skid_out_beats + ORDER_BEATS <= SKID_BEATS)
             tb_error($sformatf(
                      "order tready low in an idle window with %0d beats held in the skid buffer",
                      skid_in_beats - skid_out_beats

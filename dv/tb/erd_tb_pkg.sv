@@ -49,7 +49,7 @@ package erd_tb_pkg;
   endfunction
 
   function automatic int unsigned phase_of(longint unsigned at);
-    return int'((at - open_cycle) % PHASES);
+    return int'((at - open_cycle) % 64'(PHASES));
   endfunction
 
   // AXI4-LITE RESPONSES
@@ -152,7 +152,7 @@ package erd_tb_pkg;
     if (size == 0) return '0;
     one = 1;
     one = one << TICK_RECIP_SHIFT;
-    return TICK_RECIP_WIDTH'((one + size - 1) / size);
+    return TICK_RECIP_WIDTH'((one + (TICK_RECIP_WIDTH + 1)'(size) - 1) / (TICK_RECIP_WIDTH + 1)'(size));
   endfunction
 
   function automatic logic [LOT_RECIP_WIDTH-1:0] lot_reciprocal(logic [31:0] size);
@@ -160,7 +160,7 @@ package erd_tb_pkg;
     if (size == 0) return '0;
     one = 1;
     one = one << LOT_RECIP_SHIFT;
-    return LOT_RECIP_WIDTH'((one + size - 1) / size);
+    return LOT_RECIP_WIDTH'((one + (LOT_RECIP_WIDTH + 1)'(size) - 1) / (LOT_RECIP_WIDTH + 1)'(size));
   endfunction
 
   function automatic instrument_row_t make_instrument(

@@ -137,8 +137,7 @@ module erd_tb_top;
   );
 
   erd_axis_source #(
-      .WIDTH(BEAT_WIDTH),
-      .NAME ("order")
+      .WIDTH(BEAT_WIDTH)
   ) u_order_source (
       .clk   (clk),
       .rst_n (rst_n),
@@ -149,8 +148,7 @@ module erd_tb_top;
   );
 
   erd_axis_source #(
-      .WIDTH(BEAT_WIDTH),
-      .NAME ("report")
+      .WIDTH(BEAT_WIDTH)
   ) u_report_source (
       .clk   (clk),
       .rst_n (rst_n),
@@ -162,8 +160,7 @@ module erd_tb_top;
 
   // The reference stream has no tlast; the source's own is left unconnected at the gate.
   erd_axis_source #(
-      .WIDTH(REF_BEAT_WIDTH),
-      .NAME ("reference")
+      .WIDTH(REF_BEAT_WIDTH)
   ) u_ref_source (
       .clk   (clk),
       .rst_n (rst_n),
@@ -174,8 +171,7 @@ module erd_tb_top;
   );
 
   erd_axis_sink #(
-      .WIDTH(BEAT_WIDTH),
-      .NAME ("egress")
+      .WIDTH(BEAT_WIDTH)
   ) u_egress_sink (
       .clk   (clk),
       .rst_n (rst_n),
@@ -186,8 +182,7 @@ module erd_tb_top;
   );
 
   erd_axis_sink #(
-      .WIDTH(BEAT_WIDTH),
-      .NAME ("audit")
+      .WIDTH(BEAT_WIDTH)
   ) u_audit_sink (
       .clk   (clk),
       .rst_n (rst_n),

@@ -74,7 +74,6 @@ endtask
 
 task automatic test_commit();
   logic [1:0] resp;
-  logic [31:0] data;
   logic [31:0] status;
   image_t image;
   instrument_row_t row;

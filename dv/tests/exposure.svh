@@ -25,7 +25,6 @@ task automatic test_exposure();
   int unsigned pairs_account[$];
   int unsigned pairs_instrument[$];
   int unsigned set;
-  logic [NOTIONAL_WIDTH-1:0] limit;
 
   start_gate();
   start_of_day(16, 8, 4);

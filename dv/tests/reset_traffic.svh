@@ -13,7 +13,6 @@ endtask
 
 task automatic test_reset_traffic();
   longint unsigned rise;
-  longint unsigned opened_before;
   logic [31:0] data;
   logic [1:0] resp;
   longint unsigned accepted;

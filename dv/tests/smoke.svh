@@ -1,5 +1,4 @@
 task automatic test_smoke();
-  int tag;
   start_gate();
   start_of_day(4, 4, 2);
 
