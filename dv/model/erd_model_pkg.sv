@@ -326,7 +326,7 @@ package erd_model_pkg;
     // kept with every call since, and replayed once the COMMIT is known.
     protected bit cp_valid;
     protected erd_model_state cp_state;
-    protected int unsigned cp_verdicts;
+    protected int unsigned cp_verdicts;  // pushed since the checkpoint
     protected int unsigned cp_audits;
     protected gate_cancel_t cp_cancel_set[cancel_key_t];
     protected call_t cp_log[$];
@@ -569,8 +569,8 @@ package erd_model_pkg;
       if (replaying) return;
       if (is_event && !cp_valid && config_read > known_until + 1) begin
         cp_state = st.clone();
-        cp_verdicts = verdict_q.size();
-        cp_audits = audit_q.size();
+        cp_verdicts = 0;
+        cp_audits = 0;
         cp_cancel_set = cancel_set;
         cp_log.delete();
         cp_max_config = 0;
@@ -584,16 +584,22 @@ package erd_model_pkg;
     protected function void rollback(longint unsigned now, erd_model_commit commit);
       call_t log[$] = cp_log;
       bit write_exact = last_write_exact;
+
+      // The testbench pops the queues from the front meanwhile, so only the pushes since the
+      // checkpoint are taken back, from the back.
       if (verdict_q.size() < cp_verdicts || audit_q.size() < cp_audits) begin
         invariant_errors++;
         $error("model: expectations of a replayed window were consumed before the COMMIT at %0d",
                now);
       end
-      while (verdict_q.size() > cp_verdicts) void'(verdict_q.pop_back());
-      while (audit_q.size() > cp_audits) begin
+      repeat (cp_verdicts) if (verdict_q.size() != 0) void'(verdict_q.pop_back());
+      repeat (cp_audits) begin
+        if (audit_q.size() == 0) break;
         void'(audit_q.pop_back());
         void'(audit_exact_q.pop_back());
       end
+      cp_verdicts = 0;
+      cp_audits = 0;
       cancel_set = cp_cancel_set;
       st = cp_state.clone();
       st.foreknown.push_back(commit);
@@ -1243,6 +1249,7 @@ package erd_model_pkg;
       verdict.sequence_number = sequence_number;
       verdict.exact = exact;
       verdict_q.push_back(verdict);
+      if (cp_valid) cp_verdicts++;
       record.kind = AUDIT_VERDICT;
       record.reason = reason;
       record.event_type = head.order_type[3:0];
@@ -1255,6 +1262,7 @@ package erd_model_pkg;
       record.timestamp = tod;
       audit_q.push_back(record);
       audit_exact_q.push_back(exact);
+      if (cp_valid) cp_audits++;
 
       // INVARIANTS
       if (accept && !is_cancel) begin
@@ -1361,6 +1369,7 @@ package erd_model_pkg;
     protected function void push_audit(audit_record_t record);
       audit_q.push_back(record);
       audit_exact_q.push_back(1'b1);
+      if (cp_valid) cp_audits++;
     endfunction
 
     protected function void apply_report(report_beat_t fields, int unsigned index,

@@ -926,6 +926,42 @@ module erd_model_selftest;
     check("instrument 1 reads from the table", exact && image[24:1] == 10 && image[56:25] == 5);
   endfunction
 
+  // The testbench pops expectations from the front while a checkpoint is open, so a rollback must
+  // take back only what was pushed since the checkpoint.
+  function automatic void commit_after_pops();
+    bit exact;
+    longint unsigned p;
+    bit [31:0] epoch_before;
+    cyc += 8;
+    check("COMMIT of the full bank", write(REG_COMMIT, 1) == RESP_OKAY);
+    cyc += 4 * 70;
+    check("stage account 8 with a maximum quantity of 5", table_command(
+          TABLE_ACCOUNT,
+          8,
+          0,
+          COMMAND_STAGE,
+          account_image(
+              3'd0,
+              32'd5,
+              64'h7FFF_FFFF_FFFF_FFFF,
+              BIG[95:0],
+              48'd1_000_000_000,
+              48'd1_000_000_000,
+              FAST_RATE,
+              16'd1000)
+          ) == RESP_OKAY);
+    epoch_before = read(REG_EPOCH, exact);
+    p = at_phase(0) + 4;
+    send(p - 4, ORDER_NEW, 0, S1, 8, 33, 64'hB0, 100, 20, tod_at(p - 4));
+    send(p, ORDER_NEW, 0, S1, 8, 33, 64'hB1, 100, 20, tod_at(p));
+    expect_order("order before the checkpoint", p - 4, 1'b1, REASON_NONE);
+    check("COMMIT after a pop from the front", write(REG_COMMIT, 1) == RESP_OKAY && cyc == p + 3);
+    check("one verdict left after the rollback", model.verdict_q.size() == 1);
+    check("one audit record left after the rollback", model.audit_q.size() == 1);
+    expect_order("order at the boundary sees the new limit", p, 1'b0, REASON_MAX_QUANTITY);
+    check("and the new epoch", last_audit.epoch == 8'(epoch_before + 1));
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -950,6 +986,7 @@ module erd_model_selftest;
     commits();
     kills();
     overflow_and_staging();
+    commit_after_pops();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
