@@ -19,6 +19,7 @@ package erd_model_pkg;
   localparam int unsigned TABLE_ROW_BITS = 24;
   localparam int unsigned SESSION_KEY_BITS = SESSION_INDEX_WIDTH + COID_WIDTH;
   localparam int unsigned POSITION_KEY_BITS = ACCOUNT_FIELD_WIDTH + INSTRUMENT_FIELD_WIDTH;
+  localparam int unsigned REQUESTED_FIRST_BIT = 339;  // requested leaves and N, to the top
 
   // TIMING OF THE GATE
   localparam longint unsigned WINDOW_CYCLES = 4;
@@ -29,6 +30,9 @@ package erd_model_pkg;
   localparam longint unsigned EMPTY_DRAIN_BOUND = 2 * WINDOW_CYCLES;
   localparam longint unsigned COUNTER_SETTLE = 48;
   localparam longint unsigned REGISTER_SETTLE = 2;
+  localparam longint unsigned WALK_SETTLE = 8;  // a walk shows in STATUS by then
+  localparam int unsigned CANCELS_PAST_QUEUE = SKID_DEPTH / 2 + 1;  // skid full of them, one on the port
+  localparam longint unsigned HISTORY_CYCLES = 64;
 
   localparam bit [1:0] RESP_OKAY = 2'b00;
   localparam bit [1:0] RESP_SLVERR = 2'b10;
@@ -216,6 +220,10 @@ package erd_model_pkg;
     bit [SESSIONS-1:0] walk_session;
     bit walk_account[int unsigned];
     bit any_kill;
+    bit walk_running;  // a walk may still run
+    int unsigned walk_generation;  // walks started from idle
+    int unsigned walk_laps;  // passes back through set 0 granted to the current walk
+    longint unsigned last_walk_start;
     bit pin_rise_seen;
     bit pin_fall_seen;
     longint unsigned pin_rise;
@@ -314,11 +322,40 @@ package erd_model_pkg;
     int unsigned cancel_seen[cancel_key_t];
     bit [SEQUENCE_WIDTH-1:0] gate_cancel_next;
     bit last_write_exact;
+    bit last_write_settles;  // a state-table command, settled at its write response
     int unsigned invariant_errors;
+
+    // STATE TABLE READS UNDER TRAFFIC
+    bit keep_history;
+    row_image_t read_candidates[$];  // what the last settled READ may have returned
+    row_image_t read_candidate_care[$];  // bits of each that are specified
+    bit read_history_complete;
 
     protected erd_model_state st;
     protected bit replaying;
     protected longint unsigned known_until;
+    protected longint unsigned call_cycle;
+
+    // GATE CANCEL ORDER
+    protected int unsigned order_generation;
+    protected int unsigned order_last_set;
+    protected int unsigned order_wraps;
+
+    // STATE TABLE ACCESS
+    // A command holds its own copy of the state before it, to undo itself if it finds no slot.
+    protected bit access_open;
+    protected bit access_answered;
+    protected bit access_is_read;
+    protected longint unsigned access_accepted;
+    protected longint unsigned access_answer_cycle;
+    protected int unsigned access_table;
+    protected int unsigned access_row;
+    protected int unsigned access_way;
+    protected erd_model_state access_before;
+    protected row_image_t access_written;
+    protected longint unsigned report_cycles[$];
+    protected longint unsigned history_arrival[$];
+    protected erd_model_state history_state[$];
 
     // CHECKPOINT
     // Orders and reports are evaluated at their call, but a COMMIT accepted later in the same
@@ -354,6 +391,29 @@ package erd_model_pkg;
       cp_valid = 1'b0;
       cp_log.delete();
       cp_cancel_set.delete();
+      last_write_settles = 1'b0;
+      call_cycle = 0;
+      order_generation = 0;
+      order_last_set = 0;
+      order_wraps = 0;
+      access_open = 1'b0;
+      access_answered = 1'b0;
+      report_cycles.delete();
+      read_candidates.delete();
+      read_candidate_care.delete();
+      history_arrival.delete();
+      history_state.delete();
+      if (keep_history) start_history();
+    endfunction
+
+    // Keeps a copy of the state after every event, so that a READ made during traffic can be
+    // checked against every place in the sequence that it may take.
+    function void start_history();
+      keep_history = 1'b1;
+      history_arrival.delete();
+      history_state.delete();
+      history_arrival.push_back(call_cycle);
+      history_state.push_back(st.clone());
     endfunction
 
     function void streams_open(longint unsigned cycle);
@@ -369,12 +429,14 @@ package erd_model_pkg;
                              output bit [1:0] expected_resp);
       call_t call;
       begin_call(cycle_accepted, SLOT_WRITE);
+      last_write_settles = 1'b0;
       expected_resp = do_write(cycle_accepted, addr, data);
       call = empty_call(CALL_WRITE, cycle_accepted);
       call.address = addr;
       call.data = data;
       call.response = expected_resp;
       track_call(call, 1'b0, 0);
+      note_event(cycle_accepted);
     endfunction
 
     function void axil_read(longint unsigned cycle_accepted, bit [11:0] addr,
@@ -406,6 +468,8 @@ package erd_model_pkg;
       call.tod = tod;
       track_call(call, 1'b1, config_cycle(cycle));
       do_report(cycle, beat, tlast, tod);
+      report_cycles.push_back(cycle);
+      note_event(cycle);
     endfunction
 
     function void order(longint unsigned t0, bit [255:0] beat0, bit tlast0, bit have_beat1,
@@ -420,6 +484,7 @@ package erd_model_pkg;
       call.tod = tod;
       track_call(call, 1'b1, config_cycle(t0));
       do_order(t0, beat0, tlast0, have_beat1, beat1, tlast1, tod);
+      note_event(t0);
     endfunction
 
     function void ref_price(longint unsigned cycle, bit [127:0] beat, bit [63:0] tod);
@@ -517,6 +582,34 @@ package erd_model_pkg;
           record.position_after == '0 && record.credit_before == '0 && record.credit_after == '0;
     endfunction
 
+    // Gate cancels of a walk leave in ascending set order. Only a lap granted by a later kill or a
+    // cancel reject may go back through set 0.
+    function bit gate_cancel_in_order(bit [255:0] beat0, output int unsigned set,
+                                      output int unsigned previous);
+      set = open_set_of(beat0[28:24], beat0[127:64]);
+      if (order_generation != st.walk_generation) begin
+        order_generation = st.walk_generation;
+        order_last_set = 0;
+        order_wraps = 0;
+      end
+      previous = order_last_set;
+      order_last_set = set;
+      if (set >= previous) return 1'b1;
+      order_wraps++;
+      return order_wraps <= st.walk_laps;
+    endfunction
+
+    // A walk ends only when its last gate cancel has been taken into the skid buffer. More cancels
+    // due than the skid buffer and the port can hold therefore show as a walk.
+    function bit walk_due(longint unsigned cycle);
+      return gate_cancels_missing() > CANCELS_PAST_QUEUE && cycle >= st.last_walk_start + WALK_SETTLE;
+    endfunction
+
+    // A STATUS read accepted in cycle `accepted` showed no walk, so the next kill starts a new one.
+    function void walk_seen_idle(longint unsigned accepted);
+      if (accepted >= st.last_walk_start + WALK_SETTLE) st.walk_running = 1'b0;
+    endfunction
+
     // Keys whose required cancels were not all reported through gate_cancel_seen.
     function int unsigned gate_cancels_missing();
       int unsigned missing = 0;
@@ -524,6 +617,81 @@ package erd_model_pkg;
         if (seen_count(key) < cancel_set[key].required) missing++;
       end
       return missing;
+    endfunction
+
+    // API: STATE TABLE ACCESS
+
+    // A command is offered to the report slots of the 16 windows that begin after it is accepted.
+    // SLVERR needs a report in every one of them before the response, and undoes the command.
+    function bit state_access_done(longint unsigned cycle, bit [1:0] response,
+                                   output string complaint);
+      longint unsigned first = config_cycle(access_accepted);
+      int unsigned busy = 0;
+      complaint = "";
+      if (!access_open) return 1'b1;
+      access_open = 1'b0;
+      for (int unsigned window = 0; window < ACCESS_WAIT_WINDOWS; window++) begin
+        if (report_between(first + WINDOW_CYCLES * window, first + WINDOW_CYCLES * window + 3, cycle))
+          busy++;
+      end
+
+      if (response == RESP_SLVERR) begin
+        undo_access();
+        st.table_error = 1'b1;
+        st.table_error_exact = 1'b1;
+        if (busy == ACCESS_WAIT_WINDOWS || st.walk_running) return 1'b1;
+        complaint = $sformatf(
+            "state-table command accepted at %0d refused at %0d, with only %0d of the %0d windows after it holding a report",
+            access_accepted,
+            cycle,
+            busy,
+            ACCESS_WAIT_WINDOWS
+        );
+        return 1'b0;
+      end
+      if (response != RESP_OKAY) begin
+        complaint = $sformatf("state-table command accepted at %0d answered %0d", access_accepted,
+                              response);
+        return 1'b0;
+      end
+      access_answered = 1'b1;
+      access_answer_cycle = cycle;
+      if (access_is_read) collect_candidates(cycle);
+      return 1'b1;
+    endfunction
+
+    // An OKAY needs an idle window among the 16 that began before the response. It is judged
+    // once those windows have ended.
+    function bit state_access_check(longint unsigned cycle, output string complaint);
+      longint unsigned first = config_cycle(access_accepted);
+      complaint = "";
+      if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
+      access_answered = 1'b0;
+      for (int unsigned window = 0; window < ACCESS_WAIT_WINDOWS; window++) begin
+        longint unsigned start = first + WINDOW_CYCLES * window;
+        if (start >= access_answer_cycle) break;
+        if (!report_between(start, start + 3, cycle)) return 1'b1;
+      end
+      complaint = $sformatf(
+          "state-table command accepted at %0d answered OKAY at %0d, but no window of the %0d after it was idle before that",
+          access_accepted,
+          access_answer_cycle,
+          ACCESS_WAIT_WINDOWS
+      );
+      return 1'b0;
+    endfunction
+
+    function bit state_access_pending();
+      return access_open;
+    endfunction
+
+    // Whether an image read after a settled READ is one the row held at a place the access could
+    // take in the sequence.
+    function bit state_read_matches(row_image_t image);
+      foreach (read_candidates[i]) begin
+        if ((image & read_candidate_care[i]) == read_candidates[i]) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // TIME AND CHECKPOINT
@@ -554,6 +722,7 @@ package erd_model_pkg;
     endfunction
 
     protected function void begin_call(longint unsigned now, int slot);
+      call_cycle = now;
       if (!replaying) begin
         known_until = (slot > SLOT_WRITE || now == 0) ? now : now - 1;
         if (cp_valid && cp_max_config <= known_until + 1) begin
@@ -608,6 +777,14 @@ package erd_model_pkg;
       replaying = 1'b0;
       apply_time(now);
       last_write_exact = write_exact;
+
+      // The kept states of the replayed events are stale, so the history starts again here.
+      if (keep_history) begin
+        history_arrival.delete();
+        history_state.delete();
+        history_arrival.push_back(now);
+        history_state.push_back(st.clone());
+      end
     endfunction
 
     protected function void replay(call_t call);
@@ -1430,7 +1607,10 @@ package erd_model_pkg;
       end
       move_exposure(entry.account, entry.instrument, entry.side,
                     longint'(quantity_new) - longint'(quantity_old), notional_old, notional_new);
-      if (rewalk) walker_scan();
+      if (rewalk) begin
+        grant_lap();
+        walker_scan();
+      end
 
       position_values(entry.account, entry.instrument, net, open_buy, open_sell);
       record.position_after = worst_case(entry.side, net, open_buy, open_sell);
@@ -1562,10 +1742,24 @@ package erd_model_pkg;
     protected function void walker_edge(bit old, bit value);
       if (!old && value) begin
         st.any_kill = 1'b1;
+        grant_lap();
         walker_scan();
       end else if (old && !value) begin
         walker_clear();
       end
+    endfunction
+
+    // A walk started from idle begins at set 0. A kill or cancel reject during it grants one more
+    // pass through set 0.
+    protected function void grant_lap();
+      if (st.walk_running) begin
+        st.walk_laps++;
+      end else begin
+        st.walk_running = 1'b1;
+        st.walk_generation++;
+        st.walk_laps = 0;
+      end
+      st.last_walk_start = call_cycle;
     endfunction
 
     protected function bit covered(order_entry_t entry);
@@ -1768,9 +1962,17 @@ package erd_model_pkg;
       end else if (row >= table_depth(table_id)) begin
         refused = 1'b1;
       end else if (command == COMMAND_READ) begin
+        if (table_id >= TABLE_OPEN_ORDER) open_access(cycle, 1'b1, table_id, row, way);
         table_read(cycle, table_id, row, way);
       end else if (command == COMMAND_WRITE) begin
+        if (table_id >= TABLE_OPEN_ORDER && !st.control_enable) begin
+          open_access(cycle, 1'b0, table_id, row, way);
+        end
         refused = !table_write(cycle, table_id, row, way);
+        if (table_id >= TABLE_OPEN_ORDER && !refused) begin
+          row_image_t care;
+          access_written = state_image(st, table_id, row, way, care);
+        end
       end else if (table_id >= TABLE_REF_PRICE) begin
         // Staging is for the instrument and account tables only.
         refused = 1'b1;
@@ -1851,6 +2053,15 @@ package erd_model_pkg;
         st.table_data[i] = image[32*i+:32];
         st.table_data_exact[i] = exact;
       end
+      if (table_id == TABLE_OPEN_ORDER && open_terms_unknown(st, slot)) begin
+        for (int unsigned i = REQUESTED_FIRST_BIT / 32; i < TABLE_DATA_WORDS; i++)
+          st.table_data_exact[i] = 1'b0;
+      end
+    endfunction
+
+    // What requested leaves and N hold once no replace is pending is not specified.
+    protected function bit open_terms_unknown(erd_model_state state, int unsigned slot);
+      return state.orders.exists(slot) && !state.orders[slot].replace_pending;
     endfunction
 
     protected function bit table_write(longint unsigned cycle, int unsigned table_id,
@@ -1906,6 +2117,146 @@ package erd_model_pkg;
       if (!st.open_bank.exists(key) && st.open_bank.size() >= STAGING_ROWS) return 1'b0;
       st.open_bank[key] = table_data_image() & row_mask(row_bits(table_id));
       return 1'b1;
+    endfunction
+
+    // STATE TABLE ACCESS
+
+    protected function void open_access(longint unsigned cycle, bit is_read, int unsigned table_id,
+                                        int unsigned row, int unsigned way);
+      // A replay of the command keeps the one already open and settles nothing twice.
+      if (replaying && !(access_open && access_accepted == cycle)) return;
+      if (!replaying) last_write_settles = 1'b1;
+      access_open = 1'b1;
+      access_answered = 1'b0;
+      access_is_read = is_read;
+      access_accepted = cycle;
+      access_table = table_id;
+      access_row = row;
+      access_way = way;
+      access_before = st.clone();
+      read_candidates.delete();
+      read_candidate_care.delete();
+    endfunction
+
+    // Bits outside `care` are open: all but valid of a freed row, and the requested terms of an
+    // entry with no replace pending.
+    protected function row_image_t state_image(erd_model_state state, int unsigned table_id,
+                                               int unsigned row, int unsigned way,
+                                               output row_image_t care);
+      row_image_t image = '0;
+      int unsigned slot = row * WAYS + way;
+      bit known = 1'b1;
+      care = row_mask(row_bits(table_id));
+      if (table_id == TABLE_OPEN_ORDER) begin
+        if (state.orders.exists(slot)) image[ORDER_ENTRY_BITS-1:0] = state.orders[slot];
+        else if (state.order_invalid.exists(slot)) image = state.order_invalid[slot];
+        else if (state.order_stale.exists(slot)) known = 1'b0;
+      end else if (table_id == TABLE_POSITION) begin
+        if (state.positions.exists(slot)) image[POSITION_ENTRY_BITS-1:0] = state.positions[slot];
+        else if (state.position_invalid.exists(slot)) image = state.position_invalid[slot];
+        else if (state.position_stale.exists(slot)) known = 1'b0;
+      end else if (state.account_state.exists(row)) begin
+        image[ACCOUNT_STATE_BITS-1:0] = state.account_state[row];
+      end
+      if (!known) care = row_image_t'(1);
+      if (table_id == TABLE_OPEN_ORDER && open_terms_unknown(state, slot))
+        care &= row_mask(REQUESTED_FIRST_BIT);
+      return image & care;
+    endfunction
+
+    protected function bit report_between(longint unsigned first, longint unsigned last,
+                                          longint unsigned limit);
+      foreach (report_cycles[i]) begin
+        if (report_cycles[i] >= first && report_cycles[i] <= last && report_cycles[i] < limit)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A refused READ leaves TABLE_DATA as it was, and a refused WRITE leaves its row.
+    protected function void undo_access();
+      int unsigned slot = access_row * WAYS + access_way;
+      row_image_t care;
+      if (access_is_read) begin
+        st.table_data = access_before.table_data;
+        st.table_data_exact = access_before.table_data_exact;
+        return;
+      end
+      if (state_image(st, access_table, access_row, access_way, care) != access_written) begin
+        count_error($sformatf(
+                    "an event changed table %0d row %0d way %0d under a refused WRITE",
+                    access_table,
+                    access_row,
+                    access_way
+                    ));
+      end
+      st.ledger_suspended = access_before.ledger_suspended;
+      if (access_table == TABLE_OPEN_ORDER) begin
+        if (access_before.orders.exists(slot)) st.orders[slot] = access_before.orders[slot];
+        else st.orders.delete(slot);
+        if (access_before.order_invalid.exists(slot))
+          st.order_invalid[slot] = access_before.order_invalid[slot];
+        else st.order_invalid.delete(slot);
+        if (access_before.order_stale.exists(slot)) st.order_stale[slot] = 1'b1;
+        else st.order_stale.delete(slot);
+        if (access_before.mark_uncertain.exists(slot)) st.mark_uncertain[slot] = 1'b1;
+        else st.mark_uncertain.delete(slot);
+      end else if (access_table == TABLE_POSITION) begin
+        if (access_before.positions.exists(slot)) st.positions[slot] = access_before.positions[slot];
+        else st.positions.delete(slot);
+        if (access_before.position_invalid.exists(slot))
+          st.position_invalid[slot] = access_before.position_invalid[slot];
+        else st.position_invalid.delete(slot);
+        if (access_before.position_stale.exists(slot)) st.position_stale[slot] = 1'b1;
+        else st.position_stale.delete(slot);
+      end else if (access_before.account_state.exists(access_row)) begin
+        st.account_state[access_row] = access_before.account_state[access_row];
+      end else begin
+        st.account_state.delete(access_row);
+      end
+    endfunction
+
+    // The access is ordered after every event of the windows before the one holding its
+    // acceptance, and before every event that arrived after its response.
+    protected function void collect_candidates(longint unsigned answered);
+      longint unsigned window_first = config_cycle(access_accepted) - WINDOW_CYCLES;
+      int base = -1;
+      read_candidates.delete();
+      read_candidate_care.delete();
+      read_history_complete = keep_history;
+      if (!read_history_complete) return;
+      foreach (history_arrival[i]) if (history_arrival[i] < window_first) base = i;
+      if (base < 0) begin
+        read_history_complete = 1'b0;
+        return;
+      end
+      for (int i = base; i < history_arrival.size(); i++) begin
+        row_image_t care;
+        if (i > base && history_arrival[i] >= answered) break;
+        read_candidates.push_back(
+            state_image(history_state[i], access_table, access_row, access_way, care));
+        read_candidate_care.push_back(care);
+      end
+    endfunction
+
+    protected function void note_event(longint unsigned arrival);
+      longint unsigned horizon;
+      if (replaying) return;
+      horizon = call_cycle > HISTORY_CYCLES ? call_cycle - HISTORY_CYCLES : 0;
+      if (access_open || access_answered) begin
+        if (access_accepted < horizon + 2 * WINDOW_CYCLES)
+          horizon = access_accepted > 2 * WINDOW_CYCLES ? access_accepted - 2 * WINDOW_CYCLES : 0;
+      end
+      while (report_cycles.size() > 0 && report_cycles[0] + HISTORY_CYCLES < call_cycle &&
+             !((access_open || access_answered) && report_cycles[0] >= access_accepted))
+        void'(report_cycles.pop_front());
+      if (!keep_history) return;
+      history_arrival.push_back(arrival);
+      history_state.push_back(st.clone());
+      while (history_arrival.size() > 1 && history_arrival[1] < horizon) begin
+        void'(history_arrival.pop_front());
+        void'(history_state.pop_front());
+      end
     endfunction
 
     // REGISTER READS
@@ -1980,12 +2331,12 @@ package erd_model_pkg;
         exact = st.table_row < 32'h0400_0000 && !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_STATUS) begin
         data[TABLE_STATUS_ERROR] = st.table_error;
-        exact = st.table_error_exact &&
+        exact = st.table_error_exact && !access_open &&
             !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
       end else if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) begin
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         data = st.table_data[index];
-        exact = st.table_data_exact[index] &&
+        exact = st.table_data_exact[index] && !access_open &&
             !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
       end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
                    SESSION_CONFIG_STRIDE) begin

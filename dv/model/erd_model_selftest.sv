@@ -138,14 +138,27 @@ module erd_model_selftest;
     return data;
   endfunction
 
+  // A state-table command here meets no report, so it settles OKAY after the first window.
+  function automatic void settle_access(bit [1:0] response);
+    string complaint;
+    if (!model.state_access_pending()) return;
+    cyc += 8;
+    check("state-table command settles", model.state_access_done(cyc, response, complaint));
+    cyc += 4;
+    check("state-table command found an idle window", model.state_access_check(cyc, complaint));
+  endfunction
+
   function automatic bit [1:0] table_command(int table_id, int row, int way, int command,
                                              row_image_t image);
+    bit [1:0] response;
     for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
       void'(write(REG_TABLE_DATA + 12'(4 * word), image[32*word+:32]));
     end
     void'(write(REG_TABLE_SELECT, table_id));
     void'(write(REG_TABLE_ROW, {6'b0, 2'(way), 24'(row)}));
-    return write(REG_TABLE_COMMAND, command);
+    response = write(REG_TABLE_COMMAND, command);
+    settle_access(response);
+    return response;
   endfunction
 
   function automatic row_image_t table_read(int table_id, int row, int way, output bit exact);
@@ -154,6 +167,7 @@ module erd_model_selftest;
     void'(write(REG_TABLE_SELECT, table_id));
     void'(write(REG_TABLE_ROW, {6'b0, 2'(way), 24'(row)}));
     check("table read accepted", write(REG_TABLE_COMMAND, COMMAND_READ) == RESP_OKAY);
+    settle_access(RESP_OKAY);
     cyc += 2;
     exact = 1'b1;
     for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
@@ -962,6 +976,87 @@ module erd_model_selftest;
     check("and the new epoch", last_audit.epoch == 8'(epoch_before + 1));
   endfunction
 
+  // Gate cancels of one walk in set order, one lap back through set 0 per later kill
+  function automatic void walk_order();
+    int sets[3] = '{3, 9, 12};
+    bit [63:0] ids[3];
+    int unsigned set;
+    int unsigned previous;
+    foreach (sets[i]) begin
+      ids[i] = 64'h1000;
+      while (open_set_of(5'(S0), ids[i]) != sets[i]) ids[i]++;
+      new_order($sformatf("open order in set %0d", sets[i]), 0, S0, 16, 33, ids[i], 100, 1, 1'b1,
+                REASON_NONE);
+    end
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_KILL_ACCOUNT_INDEX, 16));
+    void'(write(REG_KILL_ACCOUNT, 1));
+    check("walk starts with set 3", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[0]), set, previous) && set == 3);
+    check("set 9 follows", model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[1]), set,
+                                                      previous));
+    void'(write(REG_KILL_ACCOUNT_INDEX, 6));
+    void'(write(REG_KILL_ACCOUNT, 1));
+    check("set 12 follows", model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[2]), set,
+                                                       previous));
+    check("a kill during the walk allows set 3 again", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[0]), set, previous) && previous == 12);
+    check("set 9 after it", model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[1]), set,
+                                                       previous));
+    check("a second return to set 3 is out of order", !model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[0]), set, previous));
+
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_KILL_SESSION, 32'h0000_0004 | 32'h1 << S3));
+    check("a new walk starts again from set 0", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[2]), set, previous) && previous == 0);
+    check("and may not go back", !model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[1]),
+                                                             set, previous));
+    check("three missing cancels do not make the walk due", !model.walk_due(cyc + 8));
+  endfunction
+
+  // Reports in every one of the 16 windows after a state-table command refuse it.
+  function automatic void access_bound();
+    string complaint;
+    bit exact;
+    longint unsigned first;
+    int busy_windows[4] = '{16, 15, 16, 15};
+    bit [1:0] answers[4] = '{RESP_SLVERR, RESP_OKAY, RESP_OKAY, RESP_SLVERR};
+    bit settles[4] = '{1'b1, 1'b1, 1'b1, 1'b0};
+    bit judged[4] = '{1'b1, 1'b1, 1'b0, 1'b1};
+    bit [31:0] data_before;
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_TABLE_SELECT, TABLE_ACCOUNT_STATE));
+    void'(write(REG_TABLE_ROW, 5));
+    cyc += 2;
+    data_before = read(REG_TABLE_DATA + 12, exact);
+    foreach (answers[case_index]) begin
+      check("state READ accepted", write(REG_TABLE_COMMAND, COMMAND_READ) == RESP_OKAY);
+      first = model.config_cycle(cyc - 1);
+      for (int window = 0; window < busy_windows[case_index]; window++) begin
+        cyc = first + 4 * window + 1;
+        send_report("report in a window after the command", REPORT_ACK, ORDER_NEW, S0, 60, 33,
+                    64'hEE00 + window, 0, 0, REASON_UNKNOWN_ORDER);
+      end
+      cyc = first + 4 * 16 + 1;
+      check($sformatf("case %0d settles as expected", case_index), model.state_access_done(
+            cyc, answers[case_index], complaint) == settles[case_index]);
+      cyc += 4;
+      check($sformatf("case %0d is judged as expected", case_index), model.state_access_check(
+            cyc, complaint) == judged[case_index]);
+      if (case_index == 0) begin
+        check("TABLE_STATUS error after the refusal", read(REG_TABLE_STATUS, exact
+              ) == 32'h2 && exact);
+        check("TABLE_DATA kept by the refused READ", read(REG_TABLE_DATA + 12, exact
+              ) == data_before && exact);
+      end
+      cyc += 8;
+    end
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -987,6 +1082,8 @@ module erd_model_selftest;
     kills();
     overflow_and_staging();
     commit_after_pops();
+    walk_order();
+    access_bound();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);

@@ -515,7 +515,8 @@ endfunction
 
 // Reports mostly name orders that the model holds open, so that fills and closes keep the
 // tables turning over; the model is consulted for stimulus only.
-function automatic int random_report(int phase = ANY_PHASE, int idle_before = 0);
+function automatic int random_report(int phase = ANY_PHASE, int idle_before = 0,
+                                     longint unsigned at_cycle = 0);
   order_info_t info;
   order_entry_t entry;
   logic [7:0] report_type;
@@ -573,7 +574,7 @@ function automatic int random_report(int phase = ANY_PHASE, int idle_before = 0)
       quantity
   );
   if ($urandom_range(199) == 0) beat.report_type = 8'($urandom_range(9, 6));
-  return send_report(beat, 1'b1, idle_before, phase);
+  return send_report(beat, 1'b1, idle_before, phase, at_cycle);
 endfunction
 
 function automatic int random_reference(int unsigned instruments);

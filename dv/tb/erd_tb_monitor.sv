@@ -180,6 +180,7 @@ module erd_tb_monitor
           expect_write.data  = w_data;
           expect_write.resp  = resp;
           expect_write.exact = model.last_write_exact;
+          expect_write.settles = model.last_write_settles;
           write_expect_q.push_back(expect_write);
           tb_debug($sformatf("axil write %03h = %08h", aw_addr, w_data));
           aw_held = 1'b0;
@@ -198,6 +199,7 @@ module erd_tb_monitor
           expect_read.data  = data;
           expect_read.resp  = resp;
           expect_read.exact = exact;
+          expect_read.walk_due = model.walk_due(cycle);
           read_expect_q.push_back(expect_read);
         end
 

@@ -62,6 +62,8 @@ package erd_tb_pkg;
     logic [31:0] data;
     logic [1:0] resp;
     bit exact;
+    bit settles;  // a state-table command, settled by the model at its response
+    bit walk_due;  // a STATUS read that must show a walk
   } axil_expect_t;
 
   axil_expect_t write_expect_q[$];

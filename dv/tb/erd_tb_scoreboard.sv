@@ -52,6 +52,7 @@ module erd_tb_scoreboard
   bit cancel_gap_since_record;  // a gate cancel record with gap set came after the last record
   cancel_key_t audit_cancel_key[int unsigned];
 
+  int unsigned gate_cancel_sets[$];  // set index of every gate cancel, in egress order
   order_beat0_t order_heads[int unsigned];  // by order sequence number, for messages
   logic [REASON_WIDTH:0] verdict_log[int unsigned];  // {accept, reason} by sequence, for tests
 
@@ -65,6 +66,7 @@ module erd_tb_scoreboard
     next_cancel_sequence = 0;
     egress_cancel_key.delete();
     audit_cancel_key.delete();
+    gate_cancel_sets.delete();
     order_heads.delete();
     verdict_log.delete();
     audit_records_missing = 0;
@@ -175,6 +177,8 @@ module erd_tb_scoreboard
     order_beat0_t cancel;
     cancel_key_t  key;
     egress_user_t fields;
+    int unsigned  set;
+    int unsigned  previous_set;
     cancel = beat0;
     fields = user;
     key = {cancel.session, cancel.client_order_id};
@@ -195,6 +199,15 @@ module erd_tb_scoreboard
                cancel.client_order_id,
                fields.sequence_number
                ));
+    if (!model.gate_cancel_in_order(beat0, set, previous_set))
+      tb_error($sformatf(
+               "gate cancel of session %0d id %016h in set %0d after set %0d, with no new lap granted",
+               cancel.session,
+               cancel.client_order_id,
+               set,
+               previous_set
+               ));
+    gate_cancel_sets.push_back(set);
     egress_cancel_key[fields.sequence_number] = key;
     if (audit_cancel_key.exists(
             fields.sequence_number
@@ -444,12 +457,28 @@ module erd_tb_scoreboard
   endfunction
 
   // AXI4-LITE RESPONSES
+  function automatic void check_status_read(axil_expect_t expected);
+    if (expected.addr != REG_STATUS) return;
+    if (s_axil_rdata[STATUS_WALKING]) return;
+    if (expected.walk_due && model.walk_due(cycle))
+      tb_error($sformatf(
+               "STATUS.walking read 0 (read taken at %0d) with %0d gate cancels still due",
+               expected.cycle,
+               model.gate_cancels_missing()
+               ));
+    else model.walk_seen_idle(expected.cycle);
+  endfunction
+
   function automatic void watch_axil();
+    string complaint;
+    if (!model.state_access_check(cycle, complaint)) tb_error(complaint);
     if (s_axil_bvalid && s_axil_bready) begin
       if (write_expect_q.size() == 0) begin
         tb_error("write response without a write");
       end else begin
-        if (write_expect_q[0].exact && s_axil_bresp !== write_expect_q[0].resp)
+        if (write_expect_q[0].settles) begin
+          if (!model.state_access_done(cycle, s_axil_bresp, complaint)) tb_error(complaint);
+        end else if (write_expect_q[0].exact && s_axil_bresp !== write_expect_q[0].resp)
           tb_error($sformatf(
                    "write %03h = %08h: response %0d, expected %0d",
                    write_expect_q[0].addr,
@@ -478,6 +507,7 @@ module erd_tb_scoreboard
                    s_axil_rdata,
                    read_expect_q[0].data
                    ));
+        if (s_axil_rresp === RESP_OKAY) check_status_read(read_expect_q[0]);
         void'(read_expect_q.pop_front());
       end
     end

@@ -277,6 +277,11 @@ module erd_tb_top;
 
   // TEST LIBRARY AND TESTS
   `include "erd_tb_lib.svh"
+  `include "short_sell.svh"
+  `include "state_read_traffic.svh"
+  `include "access_bound.svh"
+  `include "walker_stall.svh"
+  `include "walker_order.svh"
   `include "smoke.svh"
   `include "latency_random.svh"
   `include "full_rate.svh"
@@ -318,7 +323,12 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[17] = '{
+  localparam string test_names[22] = '{
+      "short_sell",
+      "state_read_traffic",
+      "access_bound",
+      "walker_stall",
+      "walker_order",
       "replace_down",
       "smoke",
       "latency_random",
@@ -434,6 +444,41 @@ module erd_tb_top;
     if (selected("replace_down")) begin
       #0;
       test_replace_down();
+      finish_test();
+    end
+
+  initial
+    if (selected("short_sell")) begin
+      #0;
+      test_short_sell();
+      finish_test();
+    end
+
+  initial
+    if (selected("state_read_traffic")) begin
+      #0;
+      test_state_read_traffic();
+      finish_test();
+    end
+
+  initial
+    if (selected("access_bound")) begin
+      #0;
+      test_access_bound();
+      finish_test();
+    end
+
+  initial
+    if (selected("walker_stall")) begin
+      #0;
+      test_walker_stall();
+      finish_test();
+    end
+
+  initial
+    if (selected("walker_order")) begin
+      #0;
+      test_walker_order();
       finish_test();
     end
 
