@@ -224,6 +224,8 @@ package erd_model_pkg;
     int unsigned walk_generation;  // walks started from idle
     int unsigned walk_laps;  // passes back through set 0 granted to the current walk
     longint unsigned last_walk_start;
+    bit scan_due;  // a new kill whose marks wait for the orders that arrived before it
+    longint unsigned scan_at;
     bit pin_rise_seen;
     bit pin_fall_seen;
     longint unsigned pin_rise;
@@ -549,6 +551,7 @@ package erd_model_pkg;
 
     // Marks made by the model, an upper bound of the gate cancels the walker issues.
     function int unsigned walker_cancels();
+      scan_now();
       return st.walker_counter;
     endfunction
 
@@ -562,6 +565,7 @@ package erd_model_pkg;
     function bit gate_cancel_seen(bit [255:0] beat0, bit [255:0] beat1, bit [32:0] tuser);
       cancel_key_t key = {beat0[28:24], beat0[127:64]};
       bit ok = tuser[0] && tuser[32:1] == gate_cancel_next && beat1 == '0;
+      scan_now();
       gate_cancel_next++;
       if (!cancel_set.exists(key)) ok = 1'b0;
       else if (cancel_set[key].beat0 != beat0 || seen_count(key) >= cancel_set[key].allowed) begin
@@ -574,6 +578,7 @@ package erd_model_pkg;
     function bit gate_cancel_audit_ok(audit_record_t record);
       cancel_key_t   key = {record.session, record.client_order_id};
       audit_record_t expected;
+      scan_now();
       if (!cancel_set.exists(key)) return 1'b0;
       expected = cancel_set[key].audit;
       return record.kind == AUDIT_CANCEL && record.reason == '0 && record.event_type == 4'd1 &&
@@ -613,6 +618,7 @@ package erd_model_pkg;
     // Keys whose required cancels were not all reported through gate_cancel_seen.
     function int unsigned gate_cancels_missing();
       int unsigned missing = 0;
+      scan_now();
       foreach (cancel_set[key]) begin
         if (seen_count(key) < cancel_set[key].required) missing++;
       end
@@ -839,6 +845,9 @@ package erd_model_pkg;
       while (st.pending.size() > 0 && st.pending[0].boundary <= now) begin
         apply_commit(st.pending.pop_front());
       end
+
+      // marks of a kill now in force
+      if (st.scan_due && st.scan_at <= now) scan_now();
 
       // reference prices no later order can miss
       while (st.feed_pending.size() > 0 && st.feed_pending[0].cycle + FEED_FOLD_DELAY <= now) begin
@@ -1483,7 +1492,7 @@ package erd_model_pkg;
                     notional);
 
       // An order that arrived before a kill is still marked by the walk that follows.
-      if (covered(entry)) mark_entry(index);
+      if (covered(entry) && !st.scan_due) mark_entry(index);
     endfunction
 
     // REPORTS
@@ -1609,7 +1618,7 @@ package erd_model_pkg;
                     longint'(quantity_new) - longint'(quantity_old), notional_old, notional_new);
       if (rewalk) begin
         grant_lap();
-        walker_scan();
+        if (!st.scan_due) walker_scan();
       end
 
       position_values(entry.account, entry.instrument, net, open_buy, open_sell);
@@ -1702,7 +1711,7 @@ package erd_model_pkg;
       change.index = 0;
       change.value = 32'd1;
       st.changes.push_back(change);
-      announce_global(1'b1);
+      announce_global(1'b1, cycle + KILL_PIN_DELAY);
     endfunction
 
     protected function void do_pin_fall(longint unsigned cycle);
@@ -1720,33 +1729,45 @@ package erd_model_pkg;
       st.changes.push_back(change);
     endfunction
 
-    protected function void announce_global(bit value);
+    protected function void announce_global(bit value, longint unsigned effective);
       bit old = st.walk_global;
       st.walk_global = value;
-      walker_edge(old, value);
+      walker_edge(old, value, effective);
     endfunction
 
-    protected function void announce_session(int unsigned session, bit value);
+    protected function void announce_session(int unsigned session, bit value,
+                                             longint unsigned effective);
       bit old = st.walk_session[session];
       st.walk_session[session] = value;
-      walker_edge(old, value);
+      walker_edge(old, value, effective);
     endfunction
 
-    protected function void announce_account(int unsigned account, bit value);
+    protected function void announce_account(int unsigned account, bit value,
+                                             longint unsigned effective);
       bit old = st.walk_account.exists(account);
       if (value) st.walk_account[account] = 1'b1;
       else st.walk_account.delete(account);
-      walker_edge(old, value);
+      walker_edge(old, value, effective);
     endfunction
 
-    protected function void walker_edge(bit old, bit value);
+    // Orders that arrived before the kill is in force apply before any visit of its walk, so its
+    // marks are taken once the model has applied them, in the cycle the kill takes effect.
+    protected function void walker_edge(bit old, bit value, longint unsigned effective);
       if (!old && value) begin
         st.any_kill = 1'b1;
         grant_lap();
-        walker_scan();
+        if (!st.scan_due || effective < st.scan_at) st.scan_at = effective;
+        st.scan_due = 1'b1;
       end else if (old && !value) begin
         walker_clear();
       end
+    endfunction
+
+    // Gate cancels and the final checks come after the kill is in force, so the marks are due.
+    protected function void scan_now();
+      if (!st.scan_due) return;
+      st.scan_due = 1'b0;
+      walker_scan();
     endfunction
 
     // A walk started from idle begins at set 0. A kill or cancel reject during it grants one more
@@ -1856,18 +1877,18 @@ package erd_model_pkg;
       end else if (word == REG_KILL_GLOBAL) begin
         bit value = data[0] || pin_sync_high(cycle + KILL_WRITE_DELAY);
         push_change(cycle + KILL_WRITE_DELAY, CHANGE_GLOBAL, 0, {31'b0, value});
-        announce_global(value);
+        announce_global(value, cycle + KILL_WRITE_DELAY);
       end else if (word == REG_KILL_SESSION) begin
         push_change(cycle + KILL_WRITE_DELAY, CHANGE_SESSION, 0, data);
         for (int unsigned session = 0; session < SESSIONS; session++) begin
-          announce_session(session, data[session]);
+          announce_session(session, data[session], cycle + KILL_WRITE_DELAY);
         end
       end else if (word == REG_KILL_ACCOUNT_INDEX) begin
         st.kill_account_index = data;
       end else if (word == REG_KILL_ACCOUNT) begin
         if (st.kill_account_index < ACCOUNTS) begin
           push_change(cycle + KILL_WRITE_DELAY, CHANGE_ACCOUNT, st.kill_account_index, data);
-          announce_account(st.kill_account_index, data[0]);
+          announce_account(st.kill_account_index, data[0], cycle + KILL_WRITE_DELAY);
         end else begin
           // An index past the account count selects nothing.
           last_write_exact = 1'b0;

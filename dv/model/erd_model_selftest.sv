@@ -1062,6 +1062,27 @@ module erd_model_selftest;
     end
   endfunction
 
+  // A cancel that arrives in the cycle a kill is accepted applies before the walk can mark its
+  // entry, so it is accepted and the walk leaves the entry to it.
+  function automatic void kill_race();
+    longint unsigned tw;
+    bit [63:0] id = 64'h2000;
+    cancel_key_t key;
+    while (open_set_of(5'(S1), id) != 15) id++;
+    key = {5'(S1), id};
+    new_order("order before the kill", 0, S1, 8, 33, id, 100, 1, 1'b1, REASON_NONE);
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_KILL_ACCOUNT_INDEX, 8));
+    tw = cyc;
+    check("kill of account 8", write(REG_KILL_ACCOUNT, 1) == RESP_OKAY);
+    order_step("cancel in the cycle of the kill", tw, ORDER_CANCEL, 0, S1, 8, 33, id, 0, 0, 1'b1,
+               REASON_NONE);
+    void'(model.gate_cancels_missing());
+    check("its entry needs no gate cancel",
+          !model.cancel_set.exists(key) || model.cancel_set[key].required == 0);
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -1089,6 +1110,7 @@ module erd_model_selftest;
     commit_after_pops();
     walk_order();
     access_bound();
+    kill_race();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
