@@ -792,9 +792,14 @@ Configuration changes while trading are staged and committed together at an epoc
 - READ and WRITE of a state table are events of the sequence (see Event order). WRITE is allowed only
   while CONTROL.enable is 0. READ returns the current value including every earlier event.
 - A state-table command waits for a window whose report slot is idle. Reports and walker visits
-  come first, so the command is offered to the report slots of the 16 windows that begin after its
-  TABLE_COMMAND write is accepted. If none of them is idle, the command completes with SLVERR, sets
-  TABLE_STATUS.error and changes nothing. A report stream at full rate is never slowed by a command.
+  come first, so the command is offered to the report slots of the 16 windows whose phase-0 cycle
+  comes after tw, the cycle in which its TABLE_COMMAND write is accepted (the later of the aw and w
+  handshakes). It takes the first of these slots in which no report arrived and the walker does not
+  visit. A command that takes the slot of window k receives its write response no later than the
+  cycle after the last cycle of window k + 5. If none of the 16 slots is idle, the command gives
+  SLVERR in the cycle after the last cycle of the 16th window, sets TABLE_STATUS.error and changes
+  nothing. A command that takes the slot of the 16th window completes normally. A report stream at
+  full rate is never slowed by a command.
 - Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
   TABLE_STATUS.error. Selecting a row or way out of range is refused too.
 

@@ -29,8 +29,7 @@ module erd_axil_slave #(
     // WRITE REQUEST
     output logic                  write_valid,    // one cycle, once address and data are both held
     output logic [ADDR_WIDTH-1:0] write_address,
-    output logic [          31:0] write_data,
-    output logic [           3:0] write_strobe,
+    output logic [          31:0] write_data,     // address and data held until the response
     input  logic                  write_done,     // in the write_valid cycle or later
     input  logic                  write_error,
 
@@ -73,8 +72,6 @@ module erd_axil_slave #(
   assign write_valid = address_held_q && data_held_q && !write_started_q;
   assign write_address = write_address_q;
   assign write_data = write_data_q;
-  // Every write is a whole word, so the byte strobes are not used.
-  assign write_strobe = '1;
 
   // Both channels stay closed until the response is taken, which keeps one write in flight.
   always_ff @(posedge clk or negedge rst_n) begin

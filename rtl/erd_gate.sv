@@ -260,7 +260,6 @@ module erd_gate
       .s_axil_rready            (s_axil_rready),
       .s_axil_rdata             (s_axil_rdata),
       .s_axil_rresp             (s_axil_rresp),
-      .ingress_all_phase_q      (ingress_all_phase_q),
       .regs_all_init_active_q   (regs_all_init_active_q),
       .regs_all_init_row_q      (regs_all_init_row_q),
       .regs_all_enable_q        (regs_all_enable_q),

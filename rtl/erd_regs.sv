@@ -24,8 +24,6 @@ module erd_regs
     output logic [              31:0] s_axil_rdata,
     output logic [               1:0] s_axil_rresp,
 
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
-
     // CONTROL
     output logic                                 regs_all_init_active_q,
     output logic            [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
@@ -66,8 +64,10 @@ module erd_regs
     input  price_response_t price_regs_response
 );
 
+
   localparam int unsigned WORD_WIDTH = 32;
-  localparam int unsigned BYTE_LANES = WORD_WIDTH / 8;
+  localparam int unsigned WORD_BYTES = WORD_WIDTH / 8;
+  localparam int unsigned WINDOW_WIDTH = TABLE_DATA_WORDS * WORD_WIDTH;
   localparam int unsigned TABLE_ID_WIDTH = $bits(table_e);
   localparam int unsigned COMMAND_WIDTH = $bits(table_command_e);
   localparam int unsigned TABLE_ROW_WIDTH = TABLE_ROW_WAY + WAY_WIDTH;
@@ -76,8 +76,12 @@ module erd_regs
   localparam int unsigned SESSION_FIELD_LSB = 0;
   localparam int unsigned ROW_LIMIT_WIDTH = 32;
 
+  // The reference tables answer a read with the row zero-extended to the window.
+  localparam int unsigned CONFIG_ROW_WIDTH =
+      INSTRUMENT_ROW_WIDTH > ACCOUNT_ROW_WIDTH ? INSTRUMENT_ROW_WIDTH : ACCOUNT_ROW_WIDTH;
+
   localparam logic [INIT_ROW_WIDTH-1:0] INIT_LAST_ROW = INIT_ROW_WIDTH'(INIT_ROWS - 1);
-  localparam logic [REG_ADDR_WIDTH-1:0] DATA_SPAN = REG_ADDR_WIDTH'(TABLE_DATA_WORDS * BYTE_LANES);
+  localparam logic [REG_ADDR_WIDTH-1:0] DATA_SPAN = REG_ADDR_WIDTH'(TABLE_DATA_WORDS * WORD_BYTES);
   localparam logic [REG_ADDR_WIDTH-1:0] SESSION_SPAN =
       REG_ADDR_WIDTH'(SESSIONS * SESSION_CONFIG_STRIDE);
   localparam logic [REG_ADDR_WIDTH-1:0] COUNTER_LAST = REG_MALFORMED_REPORTS - REG_REASON_COUNT;
@@ -85,24 +89,36 @@ module erd_regs
 
   // An access applies in the fourth window after the one that takes it and lands in the fifth.
   localparam int unsigned ACCESS_WINDOWS = 5;
-  localparam int unsigned ACCESS_COUNT_WIDTH = $clog2(ACCESS_WINDOWS + 1);
+  localparam int unsigned WINDOW_COUNT_WIDTH = $clog2(
+      ACCESS_WAIT_WINDOWS > ACCESS_WINDOWS ? ACCESS_WAIT_WINDOWS : ACCESS_WINDOWS
+  );
+  localparam logic [WINDOW_COUNT_WIDTH-1:0] LAST_OFFER =
+      WINDOW_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS - 1);
+  localparam logic [WINDOW_COUNT_WIDTH-1:0] LAST_LOOP_WINDOW =
+      WINDOW_COUNT_WIDTH'(ACCESS_WINDOWS - 1);
 
   // Command engine states
   localparam logic [2:0] ENGINE_IDLE = 3'd0;
   localparam logic [2:0] ENGINE_TABLE = 3'd1;  // config table command at the tables
-  localparam logic [2:0] ENGINE_ACCESS = 3'd2;  // state access waiting for an idle report lane
+  localparam logic [2:0] ENGINE_ACCESS = 3'd2;  // state access waiting for an idle report slot
   localparam logic [2:0] ENGINE_LOOP = 3'd3;  // state access travelling through the loop
   localparam logic [2:0] ENGINE_COMMIT = 3'd4;  // commit waiting for the window boundary
 
-  function automatic logic [WORD_WIDTH-1:0] merge_strobes(input logic [WORD_WIDTH-1:0] old_value,
-                                                          input logic [WORD_WIDTH-1:0] new_value,
-                                                          input logic [BYTE_LANES-1:0] strobe);
-    logic [WORD_WIDTH-1:0] merged;
-    for (int lane = 0; lane < BYTE_LANES; lane++) begin
-      merged[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
-    end
-    return merged;
-  endfunction
+  // LOCAL PHASE
+  // verilator lint_off UNUSEDSIGNAL  // the encoded phase is read by the bound checker only
+  logic [PHASE_WIDTH-1:0] phase_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [     PHASES-1:0] phase_one_hot_q;
+  logic                   window_end;
+
+  erd_phase_ring u_phase_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase_q        (phase_q),
+      .phase_one_hot_q(phase_one_hot_q)
+  );
+
+  assign window_end = phase_one_hot_q[PHASE_REPORT_WRITE];
 
   // AXI4-LITE FRONT END
   logic                      write_valid;
@@ -110,7 +126,6 @@ module erd_regs
   logic [REG_ADDR_WIDTH-1:0] write_address;  // byte offset within a word ignored
   // verilator lint_on UNUSEDSIGNAL
   logic [    WORD_WIDTH-1:0] write_data;
-  logic [    BYTE_LANES-1:0] write_strobe;
   logic                      write_done;
   logic                      write_error;
   logic                      read_valid;
@@ -145,7 +160,6 @@ module erd_regs
       .write_valid   (write_valid),
       .write_address (write_address),
       .write_data    (write_data),
-      .write_strobe  (write_strobe),
       .write_done    (write_done),
       .write_error   (write_error),
       .read_valid    (read_valid),
@@ -155,23 +169,20 @@ module erd_regs
   );
 
   // INIT SEQUENCER
-  logic init_done_q;
+  logic init_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_all_init_active_q <= 1'b1;
       regs_all_init_row_q <= '0;
-      init_done_q <= 1'b0;
     end else if (regs_all_init_active_q) begin
       regs_all_init_row_q <= regs_all_init_row_q + 1'b1;
-      if (regs_all_init_row_q == INIT_LAST_ROW) begin
-        regs_all_init_active_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
+      if (regs_all_init_row_q == INIT_LAST_ROW) regs_all_init_active_q <= 1'b0;
     end
   end
 
-  assign regs_ingress_open_q = init_done_q;
+  assign init_done = !regs_all_init_active_q;
+  assign regs_ingress_open_q = init_done;
 
   // WRITE DECODE
   logic [     REG_ADDR_WIDTH-1:0] write_word;
@@ -191,74 +202,6 @@ module erd_regs
   assign write_data_word = write_data_offset[2+:DATA_WORD_WIDTH];
   assign write_session = write_session_offset[SESSION_LSB+:SESSION_INDEX_WIDTH];
   assign write_session_field = write_session_offset[SESSION_FIELD_LSB+:SESSION_LSB];
-
-  // REGISTERS
-  logic [ACCOUNT_FIELD_WIDTH-1:0] kill_account_index_q;
-  logic [TABLE_ID_WIDTH-1:0] table_select_q;
-  logic [TABLE_ROW_WIDTH-1:0] table_row_q;
-  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] data_q;
-  global_config_t global_shadow_q;
-  session_config_t [SESSIONS-1:0] session_shadow_q;
-  logic [2:0] engine_q;
-  table_command_e command_q;
-  logic table_error_q;
-  logic request_valid_q;
-  logic [ACCESS_COUNT_WIDTH-1:0] access_windows_q;
-
-  logic [WORD_WIDTH-1:0] control_merged;
-  // verilator lint_off UNUSEDSIGNAL  // bits above each register width are dropped
-  logic [WORD_WIDTH-1:0] kill_index_merged;
-  logic [WORD_WIDTH-1:0] select_merged;
-  logic [WORD_WIDTH-1:0] row_merged;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [WORD_WIDTH-1:0] age_low_merged;
-  logic [WORD_WIDTH-1:0] age_high_merged;
-  logic [WORD_WIDTH-1:0] session_mask_merged;
-  logic [COMMAND_WIDTH-1:0] command_field;  // commands, commit and kill values sit in byte 0
-
-  assign control_merged = merge_strobes(
-      WORD_WIDTH'(regs_all_enable_q) << CONTROL_ENABLE, write_data, write_strobe
-  );
-  assign kill_index_merged = merge_strobes(
-      WORD_WIDTH'(kill_account_index_q), write_data, write_strobe
-  );
-  assign select_merged = merge_strobes(WORD_WIDTH'(table_select_q), write_data, write_strobe);
-  assign row_merged = merge_strobes(WORD_WIDTH'(table_row_q), write_data, write_strobe);
-  assign age_low_merged = merge_strobes(
-      global_shadow_q.ref_max_age[31:0], write_data, write_strobe
-  );
-  assign age_high_merged = merge_strobes(
-      global_shadow_q.ref_max_age[63:32], write_data, write_strobe
-  );
-  assign session_mask_merged = merge_strobes(
-      WORD_WIDTH'(kill_all_session_q), write_data, write_strobe
-  );
-  assign command_field = write_strobe[0] ? write_data[COMMAND_WIDTH-1:0] : '0;
-
-  // Session config word
-  logic [WORD_WIDTH-1:0] session_current;
-  logic [WORD_WIDTH-1:0] session_merged;
-  session_config_t session_next;
-
-  always_comb begin
-    session_next = session_shadow_q[write_session];
-    case (write_session_field)
-      SESSION_LSB'(SESSION_CONFIG_ENABLE):
-      session_current = WORD_WIDTH'(session_shadow_q[write_session].enabled);
-      SESSION_LSB'(SESSION_CONFIG_RATE): session_current = session_shadow_q[write_session].rate;
-      SESSION_LSB'(SESSION_CONFIG_BURST):
-      session_current = WORD_WIDTH'(session_shadow_q[write_session].burst);
-      default: session_current = '0;
-    endcase
-    case (write_session_field)
-      SESSION_LSB'(SESSION_CONFIG_ENABLE): session_next.enabled = session_merged[0];
-      SESSION_LSB'(SESSION_CONFIG_RATE): session_next.rate = session_merged;
-      SESSION_LSB'(SESSION_CONFIG_BURST): session_next.burst = session_merged[BURST_WIDTH-1:0];
-      default: ;
-    endcase
-  end
-
-  assign session_merged = merge_strobes(session_current, write_data, write_strobe);
 
   logic write_control;
   logic write_kill_index;
@@ -280,13 +223,18 @@ module erd_regs
   assign write_age_low = write_valid && write_word == REG_REF_MAX_AGE_LO;
   assign write_age_high = write_valid && write_word == REG_REF_MAX_AGE_HI;
   assign write_session_config = write_valid && write_session_hit;
-  assign write_commit = write_valid && write_word == REG_COMMIT && command_field[0];
-  assign write_kill_global = write_valid && write_word == REG_KILL_GLOBAL && write_strobe[0];
+  assign write_commit = write_valid && write_word == REG_COMMIT && write_data[0];
+  assign write_kill_global = write_valid && write_word == REG_KILL_GLOBAL;
   assign write_kill_session = write_valid && write_word == REG_KILL_SESSION;
-  assign write_kill_account = write_valid && write_word == REG_KILL_ACCOUNT && write_strobe[0];
+  assign write_kill_account = write_valid && write_word == REG_KILL_ACCOUNT;
   assign write_command = write_valid && write_word == REG_TABLE_COMMAND;
 
   // PLAIN REGISTERS
+  logic           [ACCOUNT_FIELD_WIDTH-1:0] kill_account_index_q;
+  logic           [     TABLE_ID_WIDTH-1:0] table_select_q;
+  logic           [    TABLE_ROW_WIDTH-1:0] table_row_q;
+  global_config_t                           global_shadow_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_all_enable_q <= 1'b0;
@@ -294,21 +242,52 @@ module erd_regs
       table_select_q <= '0;
       table_row_q <= '0;
       global_shadow_q <= '0;
+    end else begin
+      if (write_control) regs_all_enable_q <= write_data[CONTROL_ENABLE];
+      if (write_kill_index) kill_account_index_q <= write_data[ACCOUNT_FIELD_WIDTH-1:0];
+      if (write_select) table_select_q <= write_data[TABLE_ID_WIDTH-1:0];
+      if (write_row) table_row_q <= write_data[TABLE_ROW_WIDTH-1:0];
+      if (write_age_low) global_shadow_q.ref_max_age[31:0] <= write_data;
+      if (write_age_high) global_shadow_q.ref_max_age[63:32] <= write_data;
+    end
+  end
+
+  // SESSION SHADOW
+  // Every field has its own enable, so a write never reads back the rest of its session.
+  session_config_t [SESSIONS-1:0] session_shadow_q;
+  logic            [SESSIONS-1:0] session_selected;
+  logic                           write_enabled_field;
+  logic                           write_rate_field;
+  logic                           write_burst_field;
+
+  assign session_selected = SESSIONS'(write_session_config) << write_session;
+  assign write_enabled_field = write_session_field == SESSION_LSB'(SESSION_CONFIG_ENABLE);
+  assign write_rate_field = write_session_field == SESSION_LSB'(SESSION_CONFIG_RATE);
+  assign write_burst_field = write_session_field == SESSION_LSB'(SESSION_CONFIG_BURST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       session_shadow_q <= '0;
     end else begin
-      if (write_control) regs_all_enable_q <= control_merged[CONTROL_ENABLE];
-      if (write_kill_index) kill_account_index_q <= ACCOUNT_FIELD_WIDTH'(kill_index_merged);
-      if (write_select) table_select_q <= TABLE_ID_WIDTH'(select_merged);
-      if (write_row) table_row_q <= TABLE_ROW_WIDTH'(row_merged);
-      if (write_age_low) global_shadow_q.ref_max_age[31:0] <= age_low_merged;
-      if (write_age_high) global_shadow_q.ref_max_age[63:32] <= age_high_merged;
-      if (write_session_config) session_shadow_q[write_session] <= session_next;
+      for (int session = 0; session < SESSIONS; session++) begin
+        if (session_selected[session] && write_enabled_field) begin
+          session_shadow_q[session].enabled <= write_data[0];
+        end
+        if (session_selected[session] && write_rate_field) begin
+          session_shadow_q[session].rate <= write_data[RATE_WIDTH-1:0];
+        end
+        if (session_selected[session] && write_burst_field) begin
+          session_shadow_q[session].burst <= write_data[BURST_WIDTH-1:0];
+        end
+      end
     end
   end
 
   // COMMAND CHECKS
+  // The front end holds the written word until its response is taken, so a running command is
+  // read from there and not copied.
   table_e table_select;
-  table_command_e command_value;
+  table_command_e command;
   logic [ROW_LIMIT_WIDTH-1:0] row_limit;
   logic row_in_range;
   logic config_table;
@@ -318,7 +297,7 @@ module erd_regs
   logic draining;
 
   assign table_select = table_e'(table_select_q);
-  assign command_value = table_command_e'(command_field);
+  assign command = table_command_e'(write_data[COMMAND_WIDTH-1:0]);
   assign draining = tables_regs_response.draining;
 
   always_comb begin
@@ -334,59 +313,50 @@ module erd_regs
   assign row_in_range  = ROW_LIMIT_WIDTH'(table_row_q[TABLE_ROW_WAY-1:0]) < row_limit;
   assign config_table  = table_select inside {TABLE_INSTRUMENT, TABLE_ACCOUNT, TABLE_REF_PRICE};
   assign staged_table  = table_select inside {TABLE_INSTRUMENT, TABLE_ACCOUNT};
-  assign command_known = command_value inside {COMMAND_READ, COMMAND_WRITE, COMMAND_STAGE};
+  assign command_known = command inside {COMMAND_READ, COMMAND_WRITE, COMMAND_STAGE};
 
   // A direct write races the drainer and live traffic, so it is only taken on an idle gate.
   always_comb begin
-    command_refused = !init_done_q || !command_known || !row_in_range;
-    if (command_value == COMMAND_STAGE && !staged_table) command_refused = 1'b1;
-    if (command_value == COMMAND_WRITE && config_table && (regs_all_enable_q || draining)) begin
+    command_refused = !init_done || !command_known || !row_in_range;
+    if (command == COMMAND_STAGE && !staged_table) command_refused = 1'b1;
+    if (command == COMMAND_WRITE && config_table && (regs_all_enable_q || draining)) begin
       command_refused = 1'b1;
     end
   end
 
   // COMMAND ENGINE
-  logic commit_refused;
-  logic commit_fire;
-  logic window_end;
-  logic table_done;
-  logic table_failed;
-  logic loop_read_valid;
-  logic [TABLE_DATA_WORDS*WORD_WIDTH-1:0] table_read_row;
-  logic [TABLE_DATA_WORDS*WORD_WIDTH-1:0] loop_read_row;
-  logic access_last_window;
+  logic [                   2:0] engine_q;
+  logic                          table_error_q;
+  logic                          request_valid_q;
+  logic [WINDOW_COUNT_WIDTH-1:0] window_count_q;
+  logic                          commit_refused;
+  logic                          commit_fire;
+  logic                          table_done;
+  logic                          table_failed;
+  logic                          loop_read_valid;
+  logic                          access_start;
+  logic                          access_expired;
+  logic                          loop_last_window;
 
-  assign window_end = ingress_all_phase_q == PHASE_REPORT_WRITE;
-  assign commit_refused = !init_done_q || draining;
+  assign commit_refused = !init_done || draining;
 
   // A commit written in a phase-3 cycle is applied in that cycle.
   assign commit_fire = window_end &&
       (engine_q == ENGINE_COMMIT || (write_commit && !commit_refused));
 
-  always_comb begin
-    if (table_select == TABLE_REF_PRICE) begin
-      table_done = price_regs_response.done;
-      table_failed = 1'b0;
-      table_read_row = (TABLE_DATA_WORDS * WORD_WIDTH)'(price_regs_response.row);
-    end else begin
-      table_done = tables_regs_response.done;
-      table_failed = tables_regs_response.error;
-      table_read_row = tables_regs_response.data;
-    end
-  end
+  assign table_done = table_select == TABLE_REF_PRICE ?
+      price_regs_response.done : tables_regs_response.done;
+  assign table_failed = table_select != TABLE_REF_PRICE && tables_regs_response.error;
+  assign loop_read_valid = table_select == TABLE_OPEN_ORDER ?
+      otable_regs_read_valid_a1 : expo_regs_read_valid_a1;
 
-  always_comb begin
-    if (table_select == TABLE_OPEN_ORDER) begin
-      loop_read_valid = otable_regs_read_valid_a1;
-      loop_read_row   = (TABLE_DATA_WORDS * WORD_WIDTH)'(otable_regs_read_row_a1);
-    end else begin
-      loop_read_valid = expo_regs_read_valid_a1;
-      loop_read_row   = (TABLE_DATA_WORDS * WORD_WIDTH)'(expo_regs_read_row_a1);
-    end
-  end
+  assign access_start = write_command && !command_refused && !config_table;
 
-  assign access_last_window = window_end &&
-      access_windows_q == ACCESS_COUNT_WIDTH'(ACCESS_WINDOWS - 1);
+  // A waiting access is offered at the end of each window, and the wait ends with the last offer
+  // refused. An access taken in that cycle goes ahead.
+  assign access_expired = regs_ingress_access_valid && window_end && !ingress_regs_access_taken &&
+      window_count_q == LAST_OFFER;
+  assign loop_last_window = window_end && window_count_q == LAST_LOOP_WINDOW;
 
   always_comb begin
     write_done  = 1'b0;
@@ -407,12 +377,16 @@ module erd_regs
         write_done  = table_done;
         write_error = table_failed;
       end
+      ENGINE_ACCESS: begin
+        write_done  = access_expired;
+        write_error = access_expired;
+      end
       ENGINE_LOOP: begin
-        if (command_q == COMMAND_READ) begin
-          write_done  = loop_read_valid || access_last_window;
+        if (command == COMMAND_READ) begin
+          write_done  = loop_read_valid || loop_last_window;
           write_error = !loop_read_valid;
         end else begin
-          write_done = access_last_window;
+          write_done = loop_last_window;
         end
       end
       ENGINE_COMMIT: write_done = commit_fire;
@@ -423,11 +397,10 @@ module erd_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_q <= ENGINE_IDLE;
-      command_q <= COMMAND_READ;
       table_error_q <= 1'b0;
       request_valid_q <= 1'b0;
       regs_ingress_access_valid <= 1'b0;
-      access_windows_q <= '0;
+      window_count_q <= '0;
     end else begin
       request_valid_q <= 1'b0;
       case (engine_q)
@@ -435,14 +408,16 @@ module erd_regs
           if (write_commit && !commit_refused && !commit_fire) engine_q <= ENGINE_COMMIT;
 
           if (write_command) begin
-            command_q <= command_value;
             table_error_q <= command_refused;
             if (!command_refused && config_table) begin
               engine_q <= ENGINE_TABLE;
               request_valid_q <= 1'b1;
-            end else if (!command_refused) begin
+            end else if (access_start) begin
               engine_q <= ENGINE_ACCESS;
-              regs_ingress_access_valid <= 1'b1;
+              window_count_q <= '0;
+              // The write was accepted in the previous cycle, and a window that began by then is
+              // not offered. The wait starts now in phase 0 or 3, else at the next phase 0.
+              regs_ingress_access_valid <= phase_one_hot_q[PHASE_ORDER_READ] || window_end;
             end
           end
         end
@@ -453,14 +428,22 @@ module erd_regs
           end
         end
         ENGINE_ACCESS: begin
-          if (ingress_regs_access_taken) begin
+          if (!regs_ingress_access_valid) begin
+            if (window_end) regs_ingress_access_valid <= 1'b1;
+          end else if (ingress_regs_access_taken) begin
             engine_q <= ENGINE_LOOP;
             regs_ingress_access_valid <= 1'b0;
-            access_windows_q <= '0;
+            window_count_q <= '0;
+          end else if (access_expired) begin
+            engine_q <= ENGINE_IDLE;
+            regs_ingress_access_valid <= 1'b0;
+            table_error_q <= 1'b1;
+          end else if (window_end) begin
+            window_count_q <= window_count_q + 1'b1;
           end
         end
         ENGINE_LOOP: begin
-          if (window_end) access_windows_q <= access_windows_q + 1'b1;
+          if (window_end) window_count_q <= window_count_q + 1'b1;
           if (write_done) begin
             engine_q <= ENGINE_IDLE;
             table_error_q <= write_error;
@@ -475,29 +458,45 @@ module erd_regs
   end
 
   // TABLE DATA WINDOW
-  logic table_read_done;
-  logic loop_read_done;
+  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] data_q;
+  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] read_row;
+  logic [TABLE_DATA_WORDS-1:0] data_word_write;
+  logic row_load;
 
-  assign table_read_done = engine_q == ENGINE_TABLE && table_done && !table_failed &&
-      command_q == COMMAND_READ;
-  assign loop_read_done = engine_q == ENGINE_LOOP && command_q == COMMAND_READ && loop_read_valid;
+  always_comb begin
+    case (table_select)
+      TABLE_REF_PRICE:  read_row = WINDOW_WIDTH'(price_regs_response.row);
+      TABLE_OPEN_ORDER: read_row = WINDOW_WIDTH'(otable_regs_read_row_a1);
+      TABLE_POSITION, TABLE_ACCOUNT_STATE: begin
+        read_row = WINDOW_WIDTH'(expo_regs_read_row_a1);
+      end
+      default: begin
+        read_row = WINDOW_WIDTH'(tables_regs_response.data[CONFIG_ROW_WIDTH-1:0]);
+      end
+    endcase
+  end
+
+  assign row_load = command == COMMAND_READ && (
+      (engine_q == ENGINE_TABLE && table_done && !table_failed) ||
+      (engine_q == ENGINE_LOOP && loop_read_valid));
+  assign data_word_write = TABLE_DATA_WORDS'(write_valid && write_data_hit) << write_data_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_q <= '0;
-    end else if (table_read_done) begin
-      data_q <= table_read_row;
-    end else if (loop_read_done) begin
-      data_q <= loop_read_row;
-    end else if (write_valid && write_data_hit) begin
-      data_q[write_data_word] <= merge_strobes(data_q[write_data_word], write_data, write_strobe);
+    end else begin
+      for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
+        if (row_load || data_word_write[word]) begin
+          data_q[word] <= row_load ? read_row[word] : write_data;
+        end
+      end
     end
   end
 
   assign regs_state_write_row_q = data_q;
 
   assign regs_ingress_access = '{
-          write: command_q == COMMAND_WRITE,
+          write: command == COMMAND_WRITE,
           table_id: table_select,
           way: table_row_q[TABLE_ROW_WAY+:WAY_WIDTH],
           row: table_row_q[TABLE_ROW_WAY-1:0]
@@ -507,7 +506,7 @@ module erd_regs
           data: data_q,
           row: table_row_q[TABLE_ROW_WAY-1:0],
           table_id: table_select,
-          command: command_q,
+          command: command,
           commit: commit_fire,
           valid: request_valid_q
       };
@@ -539,16 +538,16 @@ module erd_regs
     if (write_kill_global) begin
       regs_kill_write_valid = 1'b1;
       regs_kill_write_level = KILL_GLOBAL;
-      regs_kill_write_value = command_field[0];
+      regs_kill_write_value = write_data[0];
     end else if (write_kill_account && account_index_valid) begin
       regs_kill_write_valid = 1'b1;
       regs_kill_write_level = KILL_ACCOUNT;
       regs_kill_write_index = kill_account_index_q;
-      regs_kill_write_value = command_field[0];
+      regs_kill_write_value = write_data[0];
     end else if (write_kill_session) begin
       regs_kill_write_valid = 1'b1;
       regs_kill_write_level = KILL_SESSION;
-      regs_kill_write_mask  = SESSIONS'(session_mask_merged);
+      regs_kill_write_mask  = write_data[SESSIONS-1:0];
     end
   end
 
@@ -600,7 +599,7 @@ module erd_regs
       REG_ID: read_value = GATE_ID;
       REG_CONTROL: read_value[CONTROL_ENABLE] = regs_all_enable_q;
       REG_STATUS: begin
-        read_value[STATUS_INIT_DONE] = init_done_q;
+        read_value[STATUS_INIT_DONE] = init_done;
         read_value[STATUS_DRAINING]  = draining;
         read_value[STATUS_WALKING]   = kill_regs_walking_q;
         read_value[STATUS_OPEN_BANK] = tables_regs_response.open_bank;

@@ -34,7 +34,7 @@ pnr:
 
 # UNIT ESTIMATES
 # Each unit is mapped alone at the test size with an ideal clock, which is quick enough to iterate on.
-UNITS := erd_exposure erd_order_table erd_check_eval erd_notional_mul erd_token_buckets
+UNITS := erd_exposure erd_order_table erd_check_eval erd_notional_mul erd_token_buckets erd_regs
 UNIT_HOME := $(WORK_HOME)/units
 UNIT_LIBS = $(call flow_value,SMALL,WC_NLDM_LIB_FILES)
 MACRO_LIBS = $(call flow_value,SMALL,ADDITIONAL_LIBS)

@@ -14,7 +14,7 @@ bind erd_regs erd_regs_chk u_erd_regs_chk (
     .s_axil_rready            (s_axil_rready),
     .s_axil_rdata             (s_axil_rdata),
     .s_axil_rresp             (s_axil_rresp),
-    .ingress_all_phase_q      (ingress_all_phase_q),
+    .phase_q                  (phase_q),
     .regs_all_init_active_q   (regs_all_init_active_q),
     .regs_all_init_row_q      (regs_all_init_row_q),
     .regs_ingress_open_q      (regs_ingress_open_q),
@@ -27,7 +27,9 @@ bind erd_regs erd_regs_chk u_erd_regs_chk (
     .regs_tables_request      (regs_tables_request),
     .tables_regs_response     (tables_regs_response),
     .price_regs_response      (price_regs_response),
-    .write_valid              (write_valid)
+    .write_valid              (write_valid),
+    .access_start             (access_start),
+    .access_expired           (access_expired)
 );
 
 bind erd_ref_tables erd_ref_tables_chk u_erd_ref_tables_chk (

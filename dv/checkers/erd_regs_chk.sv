@@ -19,7 +19,7 @@ module erd_regs_chk
     input logic [31:0] s_axil_rdata,
     input logic [1:0] s_axil_rresp,
 
-    input logic [PHASE_WIDTH-1:0] ingress_all_phase_q,
+    input logic [PHASE_WIDTH-1:0] phase_q,
     input logic regs_all_init_active_q,
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
     input logic regs_ingress_open_q,
@@ -36,12 +36,23 @@ module erd_regs_chk
     // verilator lint_on UNUSEDSIGNAL
 
     // internal
-    input logic write_valid
+    input logic write_valid,
+    input logic access_start,
+    input logic access_expired
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned INIT_COUNT_WIDTH = INIT_ROW_WIDTH + 1;
+
+  // Worst case from the write_valid cycle of a state access to its response: the first window
+  // begins within three cycles, the wait spans ACCESS_WAIT_WINDOWS windows, and a taken access
+  // completes five window ends after the one that took it, with the response a cycle later.
+  localparam int unsigned LOOP_WINDOWS = 5;
+  localparam int unsigned ACCESS_RESPONSE_CYCLES =
+      (PHASES - 1) + ACCESS_WAIT_WINDOWS * PHASES - 1 + LOOP_WINDOWS * PHASES + 1;
+  localparam int unsigned OFFER_COUNT_WIDTH = $clog2(ACCESS_WAIT_WINDOWS + 1);
+  localparam int unsigned AGE_WIDTH = $clog2(ACCESS_RESPONSE_CYCLES + 2);
 
   // OPEN TRANSFERS
   logic [1:0] addresses_open_q;
@@ -145,15 +156,99 @@ module erd_regs_chk
       regs_tables_request.valid |-> !regs_all_init_active_q && !table_command_open_q);
   commit_at_boundary_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_tables_request.commit |-> ingress_all_phase_q == PHASE_REPORT_WRITE &&
+      regs_tables_request.commit |-> phase_q == PHASE_REPORT_WRITE &&
       !regs_all_init_active_q && !tables_regs_response.draining && !table_command_open_q);
   done_requested_a :
   assert property (@(posedge clk) disable iff (!rst_n) table_done |-> table_command_open_q);
 
+  // STATE ACCESS WAIT
+  // The checker keeps its own count of the report slots offered to a state access. A window is
+  // eligible once a phase-0 cycle at or after the cycle following the accepted write has passed.
+  logic                         write_accepted;
+  logic                         write_accepted_q;
+  logic                         access_waiting_q;
+  logic                         window_seen_q;
+  logic                         window_eligible;
+  logic                         access_offer;
+  logic [OFFER_COUNT_WIDTH-1:0] offers_q;
+  logic                         response_due_q;
+  logic [        AGE_WIDTH-1:0] response_age_q;
+
+  assign write_accepted = (address_fire || addresses_open_q != '0) &&
+      (data_fire || data_open_q != '0) && !(addresses_open_q != '0 && data_open_q != '0);
+  assign window_eligible = window_seen_q || phase_q == PHASE_ORDER_READ;
+  assign access_offer = regs_ingress_access_valid && phase_q == PHASE_REPORT_WRITE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_accepted_q <= 1'b0;
+      access_waiting_q <= 1'b0;
+      window_seen_q <= 1'b0;
+      offers_q <= '0;
+      response_due_q <= 1'b0;
+      response_age_q <= '0;
+    end else begin
+      write_accepted_q <= write_accepted;
+
+      if (access_start) begin
+        access_waiting_q <= 1'b1;
+        window_seen_q <= phase_q == PHASE_ORDER_READ;
+        offers_q <= '0;
+      end else if (access_waiting_q) begin
+        if (ingress_regs_access_taken || access_expired) access_waiting_q <= 1'b0;
+        if (phase_q == PHASE_ORDER_READ) window_seen_q <= 1'b1;
+        if (access_offer) offers_q <= offers_q + 1'b1;
+      end
+
+      if (access_start) begin
+        response_due_q <= 1'b1;
+        response_age_q <= '0;
+      end else if (response_due_q) begin
+        if (s_axil_bvalid) response_due_q <= 1'b0;
+        response_age_q <= response_age_q + 1'b1;
+      end
+    end
+  end
+
+  write_after_accept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid == write_accepted_q);
+  access_start_with_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) access_start |-> write_valid);
+  access_valid_while_waiting_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_ingress_access_valid |-> access_waiting_q);
+  access_offered_after_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) access_offer |-> window_seen_q);
+  access_offered_every_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_waiting_q && window_eligible |-> regs_ingress_access_valid);
+  access_offers_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_waiting_q |-> offers_q < OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS));
+  access_taken_on_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_regs_access_taken |-> access_offer);
+  access_expires_on_last_offer_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_expired |-> access_offer &&
+      offers_q == OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS - 1));
+  access_last_offer_ends_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_offer && offers_q == OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS - 1) |->
+      ingress_regs_access_taken || access_expired);
+  access_taken_or_expired_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ingress_regs_access_taken && access_expired));
+  access_expiry_error_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_expired |=> s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
+  access_response_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      response_due_q |-> response_age_q < AGE_WIDTH'(ACCESS_RESPONSE_CYCLES));
+
   // STATE ACCESS AND KILL
   access_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_ingress_access_valid && !ingress_regs_access_taken |=>
+      regs_ingress_access_valid && !ingress_regs_access_taken && !access_expired |=>
       regs_ingress_access_valid && $stable(
       regs_ingress_access
   ));
