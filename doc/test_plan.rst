@@ -65,6 +65,21 @@ Tests
        bank, state table reads and writes
    * - audit_stall
      - Audit sink stalled long enough to drop records, then released
+   * - short_sell
+     - A long sale, sales to flat and one past it in the next window, a short sale on a flat
+       position, a replace whose delta makes the sale short, and the unrestricted class and buy side
+   * - state_read_traffic
+     - Every open-order, position and account state row read through the table window while an
+       order arrives in every window and a report in about half of them
+   * - access_bound
+     - State-table reads and writes with a report placed in each of the 24 windows after the
+       command, or in all but the 1st, 16th or 17th, while orders flow
+   * - walker_stall
+     - Egress stalled in the middle of a walk of 14 gate cancels, and a walk of three that ends
+       with egress stalled
+   * - walker_order
+     - One kill with orders in low sets arriving in the windows just before it, then a second kill
+       once the walk has passed set 8
    * - random_full
      - Long random run with every traffic type, commits and kills on fixed seeds
 
@@ -125,7 +140,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S8
      - Event order: a report before an order of the same cycle, every event sees the decided effect
        of all earlier ones, walker visits and state accesses in idle report slots
-     - reports, exposure, random_full
+     - reports, exposure, random_full, state_read_traffic
      - cover_order_report_same_cycle, cover_report_then_order_one_account,
        cover_order_then_report_one_account, cover_orders_adjacent_one_account,
        cover_orders_adjacent_one_position, cover_walker_visit_with_order, cover_access_with_order
@@ -147,8 +162,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_cancel_ack, cover_unsolicited_cancel, cover_reject_new, cover_reject_replace,
        cover_reject_cancel, cover_report_unknown, cover_report_overfill
    * - S12
-     - Position and credit checks, position set full, notional saturation
-     - exposure
+     - Position and credit checks, short-sell restriction, position set full, notional saturation
+     - exposure, short_sell
      - cover_reason_position_set_full, cover_reason_short_sell_restricted,
        cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
        cover_reason_credit_limit
@@ -167,8 +182,10 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_reason_kill_global, cover_reason_kill_session, cover_reason_kill_account
    * - S15
      - Cancel-all walker: one mark per visit, entries with a cancel in flight left alone, a new lap
-       after an exchange reject of a cancel, a kill during a walk extends it
-     - kill
+       after an exchange reject of a cancel, a kill during a walk extends it, gate cancels in set
+       order from set 0 with one return per extension, STATUS.walking held while gate cancels
+       wait for egress
+     - kill, walker_stall, walker_order, random_full
      - cover_walker_mark, cover_walker_rewalk, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order, cover_audit_gate_cancel
    * - S16
@@ -186,6 +203,13 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        record, never a wait on the sink
      - audit_stall, reset_traffic
      - cover_audit_drop, cover_audit_gap, cover_audit_gate_cancel, cover_verdict_audit_stalled
+   * - S19
+     - State-table commands: the first idle report slot of the 16 windows after acceptance, a
+       response by the cycle after the fifth window past it, SLVERR with TABLE_STATUS.error and no
+       change in the cycle after the 16th, reports never slowed, and a READ value the row held
+       where the access was placed
+     - access_bound, state_read_traffic, commit
+     - cover_access_with_order, cover_write_refused
 
 .. list-table:: Targets, acceptance invariants and corner cases
    :header-rows: 1

@@ -31,7 +31,7 @@ package erd_model_pkg;
   localparam longint unsigned COUNTER_SETTLE = 48;
   localparam longint unsigned REGISTER_SETTLE = 2;
   localparam longint unsigned WALK_SETTLE = 8;  // a walk shows in STATUS by then
-  localparam int unsigned CANCELS_PAST_QUEUE = SKID_DEPTH / 2 + 1;  // skid full of them, one on the port
+  localparam int unsigned CANCELS_PAST_QUEUE = SKID_DEPTH / 2 + 1;  // a full skid and the port
   localparam longint unsigned HISTORY_CYCLES = 64;
 
   localparam bit [1:0] RESP_OKAY = 2'b00;
@@ -332,6 +332,7 @@ package erd_model_pkg;
     row_image_t read_candidates[$];  // what the last settled READ may have returned
     row_image_t read_candidate_care[$];  // bits of each that are specified
     bit read_history_complete;
+    bit read_settled;  // the candidates of the last READ are known
 
     protected erd_model_state st;
     protected bit replaying;
@@ -348,6 +349,7 @@ package erd_model_pkg;
     protected bit access_open;
     protected bit access_answered;
     protected bit access_is_read;
+    protected bit [1:0] access_answer;
     protected longint unsigned access_accepted;
     protected longint unsigned access_answer_cycle;
     protected int unsigned access_table;
@@ -607,7 +609,8 @@ package erd_model_pkg;
     // A walk ends only when its last gate cancel has been taken into the skid buffer. More cancels
     // due than the skid buffer and the port can hold therefore show as a walk.
     function bit walk_due(longint unsigned cycle);
-      return gate_cancels_missing() > CANCELS_PAST_QUEUE && cycle >= st.last_walk_start + WALK_SETTLE;
+      return gate_cancels_missing() > CANCELS_PAST_QUEUE &&
+          cycle >= st.last_walk_start + WALK_SETTLE;
     endfunction
 
     // A STATUS read accepted in cycle `accepted` showed no walk, so the next kill starts a new one.
@@ -627,64 +630,93 @@ package erd_model_pkg;
 
     // API: STATE TABLE ACCESS
 
-    // A command is offered to the report slots of the 16 windows that begin after it is accepted.
-    // SLVERR needs a report in every one of them before the response, and undoes the command.
-    function bit state_access_done(longint unsigned cycle, bit [1:0] response,
+    // A command is offered to the report slots of the 16 windows whose phase-0 cycle follows its
+    // acceptance, and takes the first that no report or walker visit uses. `answered` is the
+    // first cycle of its write response. A refused command is undone at once and judged later.
+    function bit state_access_done(longint unsigned answered, bit [1:0] response,
                                    output string complaint);
-      longint unsigned first = config_cycle(access_accepted);
-      int unsigned busy = 0;
       complaint = "";
       if (!access_open) return 1'b1;
       access_open = 1'b0;
-      for (int unsigned window = 0; window < ACCESS_WAIT_WINDOWS; window++) begin
-        if (report_between(first + WINDOW_CYCLES * window, first + WINDOW_CYCLES * window + 3, cycle))
-          busy++;
-      end
-
       if (response == RESP_SLVERR) begin
         undo_access();
         st.table_error = 1'b1;
         st.table_error_exact = 1'b1;
-        if (busy == ACCESS_WAIT_WINDOWS || st.walk_running) return 1'b1;
-        complaint = $sformatf(
-            "state-table command accepted at %0d refused at %0d, with only %0d of the %0d windows after it holding a report",
-            access_accepted,
-            cycle,
-            busy,
-            ACCESS_WAIT_WINDOWS
-        );
-        return 1'b0;
-      end
-      if (response != RESP_OKAY) begin
+      end else if (response != RESP_OKAY) begin
         complaint = $sformatf("state-table command accepted at %0d answered %0d", access_accepted,
                               response);
         return 1'b0;
       end
       access_answered = 1'b1;
-      access_answer_cycle = cycle;
-      if (access_is_read) collect_candidates(cycle);
+      access_answer = response;
+      access_answer_cycle = answered;
       return 1'b1;
     endfunction
 
-    // An OKAY needs an idle window among the 16 that began before the response. It is judged
-    // once those windows have ended.
+    // Judges the response once every window begun before it has ended. With no walk running the
+    // slot is the first idle window k, and the response comes by the cycle after window k + 5.
+    // SLVERR comes in the cycle after the 16th window.
     function bit state_access_check(longint unsigned cycle, output string complaint);
       longint unsigned first = config_cycle(access_accepted);
+      longint unsigned refusal = first + WINDOW_CYCLES * ACCESS_WAIT_WINDOWS;
+      longint unsigned taken = 0;
+      int idle_window = -1;
       complaint = "";
       if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
       access_answered = 1'b0;
-      for (int unsigned window = 0; window < ACCESS_WAIT_WINDOWS; window++) begin
-        longint unsigned start = first + WINDOW_CYCLES * window;
+      for (int window = 0; window < int'(ACCESS_WAIT_WINDOWS); window++) begin
+        longint unsigned start = first + WINDOW_CYCLES * longint'(window);
         if (start >= access_answer_cycle) break;
-        if (!report_between(start, start + 3, cycle)) return 1'b1;
+        if (!report_between(start, start + 3, cycle)) begin
+          taken = start;
+          idle_window = window;
+          break;
+        end
       end
-      complaint = $sformatf(
-          "state-table command accepted at %0d answered OKAY at %0d, but no window of the %0d after it was idle before that",
-          access_accepted,
-          access_answer_cycle,
-          ACCESS_WAIT_WINDOWS
-      );
-      return 1'b0;
+
+      if (access_answer == RESP_SLVERR) begin
+        if (idle_window >= 0 && !st.walk_running)
+          complaint = $sformatf(
+              "state-table command accepted at %0d refused, but window %0d after it had no report",
+              access_accepted,
+              idle_window + 1
+          );
+        else if (access_answer_cycle != refusal)
+          complaint = $sformatf(
+              "state-table command accepted at %0d refused at %0d, expected at %0d",
+              access_accepted,
+              access_answer_cycle,
+              refusal
+          );
+        return complaint == "";
+      end
+
+      if (idle_window < 0) begin
+        complaint = $sformatf(
+            "state-table command accepted at %0d answered OKAY at %0d, but no window of the %0d after it was idle before that",
+            access_accepted,
+            access_answer_cycle,
+            ACCESS_WAIT_WINDOWS
+        );
+        return 1'b0;
+      end
+      if (st.walk_running) begin
+        if (access_is_read) collect_candidates(first - WINDOW_CYCLES, access_answer_cycle);
+        return 1'b1;
+      end
+      if (access_answer_cycle > taken + 6 * WINDOW_CYCLES) begin
+        complaint = $sformatf(
+            "state-table command accepted at %0d took window %0d at %0d but was answered at %0d, after %0d",
+            access_accepted,
+            idle_window + 1,
+            taken,
+            access_answer_cycle,
+            taken + 6 * WINDOW_CYCLES
+        );
+        return 1'b0;
+      end
+      if (access_is_read) collect_candidates(taken - WINDOW_CYCLES, taken + WINDOW_CYCLES);
+      return 1'b1;
     endfunction
 
     function bit state_access_pending();
@@ -694,6 +726,7 @@ package erd_model_pkg;
     // Whether an image read after a settled READ is one the row held at a place the access could
     // take in the sequence.
     function bit state_read_matches(row_image_t image);
+      if (!read_settled) return 1'b0;
       foreach (read_candidates[i]) begin
         if ((image & read_candidate_care[i]) == read_candidates[i]) return 1'b1;
       end
@@ -2076,7 +2109,7 @@ package erd_model_pkg;
       end
       if (table_id == TABLE_OPEN_ORDER && open_terms_unknown(st, slot)) begin
         for (int unsigned i = REQUESTED_FIRST_BIT / 32; i < TABLE_DATA_WORDS; i++)
-          st.table_data_exact[i] = 1'b0;
+        st.table_data_exact[i] = 1'b0;
       end
     endfunction
 
@@ -2157,6 +2190,7 @@ package erd_model_pkg;
       access_before = st.clone();
       read_candidates.delete();
       read_candidate_care.delete();
+      read_settled = 1'b0;
     endfunction
 
     // Bits outside `care` are open: all but valid of a freed row, and the requested terms of an
@@ -2197,7 +2231,7 @@ package erd_model_pkg;
     // A refused READ leaves TABLE_DATA as it was, and a refused WRITE leaves its row.
     protected function void undo_access();
       int unsigned slot = access_row * WAYS + access_way;
-      row_image_t care;
+      row_image_t  care;
       if (access_is_read) begin
         st.table_data = access_before.table_data;
         st.table_data_exact = access_before.table_data_exact;
@@ -2223,7 +2257,8 @@ package erd_model_pkg;
         if (access_before.mark_uncertain.exists(slot)) st.mark_uncertain[slot] = 1'b1;
         else st.mark_uncertain.delete(slot);
       end else if (access_table == TABLE_POSITION) begin
-        if (access_before.positions.exists(slot)) st.positions[slot] = access_before.positions[slot];
+        if (access_before.positions.exists(slot))
+          st.positions[slot] = access_before.positions[slot];
         else st.positions.delete(slot);
         if (access_before.position_invalid.exists(slot))
           st.position_invalid[slot] = access_before.position_invalid[slot];
@@ -2237,25 +2272,25 @@ package erd_model_pkg;
       end
     endfunction
 
-    // The access is ordered after every event of the windows before the one holding its
-    // acceptance, and before every event that arrived after its response.
-    protected function void collect_candidates(longint unsigned answered);
-      longint unsigned window_first = config_cycle(access_accepted) - WINDOW_CYCLES;
+    // The access is ordered after every event that arrived before `from` and before every event
+    // that arrived at or after `limit`.
+    protected function void collect_candidates(longint unsigned from, longint unsigned limit);
       int base = -1;
       read_candidates.delete();
       read_candidate_care.delete();
+      read_settled = 1'b1;
       read_history_complete = keep_history;
       if (!read_history_complete) return;
-      foreach (history_arrival[i]) if (history_arrival[i] < window_first) base = i;
+      foreach (history_arrival[i]) if (history_arrival[i] < from) base = i;
       if (base < 0) begin
         read_history_complete = 1'b0;
         return;
       end
       for (int i = base; i < history_arrival.size(); i++) begin
         row_image_t care;
-        if (i > base && history_arrival[i] >= answered) break;
-        read_candidates.push_back(
-            state_image(history_state[i], access_table, access_row, access_way, care));
+        if (i > base && history_arrival[i] >= limit) continue;
+        read_candidates.push_back(state_image(
+                                  history_state[i], access_table, access_row, access_way, care));
         read_candidate_care.push_back(care);
       end
     endfunction
@@ -2270,7 +2305,7 @@ package erd_model_pkg;
       end
       while (report_cycles.size() > 0 && report_cycles[0] + HISTORY_CYCLES < call_cycle &&
              !((access_open || access_answered) && report_cycles[0] >= access_accepted))
-        void'(report_cycles.pop_front());
+      void'(report_cycles.pop_front());
       if (!keep_history) return;
       history_arrival.push_back(arrival);
       history_state.push_back(st.clone());

@@ -997,16 +997,16 @@ module erd_model_selftest;
     void'(write(REG_KILL_ACCOUNT, 1));
     check("walk starts with set 3", model.gate_cancel_in_order(
           cancel_beat(0, S0, 16, 33, ids[0]), set, previous) && set == 3);
-    check("set 9 follows", model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[1]), set,
-                                                      previous));
+    check("set 9 follows", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[1]), set, previous));
     void'(write(REG_KILL_ACCOUNT_INDEX, 6));
     void'(write(REG_KILL_ACCOUNT, 1));
-    check("set 12 follows", model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[2]), set,
-                                                       previous));
+    check("set 12 follows", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[2]), set, previous));
     check("a kill during the walk allows set 3 again", model.gate_cancel_in_order(
           cancel_beat(0, S0, 16, 33, ids[0]), set, previous) && previous == 12);
-    check("set 9 after it", model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[1]), set,
-                                                       previous));
+    check("set 9 after it", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[1]), set, previous));
     check("a second return to set 3 is out of order", !model.gate_cancel_in_order(
           cancel_beat(0, S0, 16, 33, ids[0]), set, previous));
 
@@ -1015,22 +1015,30 @@ module erd_model_selftest;
     void'(write(REG_KILL_SESSION, 32'h0000_0004 | 32'h1 << S3));
     check("a new walk starts again from set 0", model.gate_cancel_in_order(
           cancel_beat(0, S0, 16, 33, ids[2]), set, previous) && previous == 0);
-    check("and may not go back", !model.gate_cancel_in_order(cancel_beat(0, S0, 16, 33, ids[1]),
-                                                             set, previous));
+    check("and may not go back", !model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[1]), set, previous));
     check("a walk is not due before it can show", !model.walk_due(cyc));
     check("a walk is due with more cancels missing than the skid buffer holds",
           model.gate_cancels_missing() > 9 && model.walk_due(cyc + 8));
   endfunction
 
-  // Reports in every one of the 16 windows after a state-table command refuse it.
+  // Reports in every one of the 16 windows after a state-table command refuse it in the cycle
+  // after the 16th, and an OKAY comes by the cycle after the fifth window past its slot.
   function automatic void access_bound();
     string complaint;
     bit exact;
     longint unsigned first;
-    int busy_windows[4] = '{16, 15, 16, 15};
-    bit [1:0] answers[4] = '{RESP_SLVERR, RESP_OKAY, RESP_OKAY, RESP_SLVERR};
-    bit settles[4] = '{1'b1, 1'b1, 1'b1, 1'b0};
-    bit judged[4] = '{1'b1, 1'b1, 1'b0, 1'b1};
+    int busy_windows[6] = '{16, 15, 16, 15, 0, 16};
+    bit [1:0] answers[6] = '{
+        RESP_SLVERR,
+        RESP_OKAY,
+        RESP_OKAY,
+        RESP_SLVERR,
+        RESP_OKAY,
+        RESP_SLVERR
+    };
+    int answer_offset[6] = '{64, 64, 64, 64, 64, 65};
+    bit judged[6] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
     bit [31:0] data_before;
     cyc += 16;
     model.walk_seen_idle(cyc);
@@ -1046,9 +1054,9 @@ module erd_model_selftest;
         send_report("report in a window after the command", REPORT_ACK, ORDER_NEW, S0, 60, 33,
                     64'hEE00 + window, 0, 0, REASON_UNKNOWN_ORDER);
       end
-      cyc = first + 4 * 16 + 1;
-      check($sformatf("case %0d settles as expected", case_index), model.state_access_done(
-            cyc, answers[case_index], complaint) == settles[case_index]);
+      cyc = first + answer_offset[case_index];
+      check($sformatf("case %0d settles", case_index), model.state_access_done(
+            cyc, answers[case_index], complaint));
       cyc += 4;
       check($sformatf("case %0d is judged as expected", case_index), model.state_access_check(
             cyc, complaint) == judged[case_index]);
@@ -1079,8 +1087,8 @@ module erd_model_selftest;
     order_step("cancel in the cycle of the kill", tw, ORDER_CANCEL, 0, S1, 8, 33, id, 0, 0, 1'b1,
                REASON_NONE);
     void'(model.gate_cancels_missing());
-    check("its entry needs no gate cancel",
-          !model.cancel_set.exists(key) || model.cancel_set[key].required == 0);
+    check("its entry needs no gate cancel", !model.cancel_set.exists(key
+          ) || model.cancel_set[key].required == 0);
   endfunction
 
   initial begin

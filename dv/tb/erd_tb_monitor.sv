@@ -176,9 +176,9 @@ module erd_tb_monitor
           bit [1:0] resp;
           model.axil_write(cycle, aw_addr, w_data, resp);
           expect_write.cycle = cycle;
-          expect_write.addr  = aw_addr;
-          expect_write.data  = w_data;
-          expect_write.resp  = resp;
+          expect_write.addr = aw_addr;
+          expect_write.data = w_data;
+          expect_write.resp = resp;
           expect_write.exact = model.last_write_exact;
           expect_write.settles = model.last_write_settles;
           write_expect_q.push_back(expect_write);
@@ -195,9 +195,9 @@ module erd_tb_monitor
           bit exact;
           model.axil_read(cycle, s_axil_araddr, data, resp, exact);
           expect_read.cycle = cycle;
-          expect_read.addr  = s_axil_araddr;
-          expect_read.data  = data;
-          expect_read.resp  = resp;
+          expect_read.addr = s_axil_araddr;
+          expect_read.data = data;
+          expect_read.resp = resp;
           expect_read.exact = exact;
           expect_read.walk_due = model.walk_due(cycle);
           read_expect_q.push_back(expect_read);

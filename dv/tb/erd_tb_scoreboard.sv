@@ -67,6 +67,7 @@ module erd_tb_scoreboard
     egress_cancel_key.delete();
     audit_cancel_key.delete();
     gate_cancel_sets.delete();
+    response_shown = 1'b0;
     order_heads.delete();
     verdict_log.delete();
     audit_records_missing = 0;
@@ -469,15 +470,24 @@ module erd_tb_scoreboard
     else model.walk_seen_idle(expected.cycle);
   endfunction
 
+  longint unsigned response_since;  // first cycle of the pending write response
+  bit response_shown;
+
   function automatic void watch_axil();
     string complaint;
     if (!model.state_access_check(cycle, complaint)) tb_error(complaint);
+    if (s_axil_bvalid && !response_shown) begin
+      response_since = cycle;
+      response_shown = 1'b1;
+    end
     if (s_axil_bvalid && s_axil_bready) begin
+      response_shown = 1'b0;
       if (write_expect_q.size() == 0) begin
         tb_error("write response without a write");
       end else begin
         if (write_expect_q[0].settles) begin
-          if (!model.state_access_done(cycle, s_axil_bresp, complaint)) tb_error(complaint);
+          if (!model.state_access_done(response_since, s_axil_bresp, complaint))
+            tb_error(complaint);
         end else if (write_expect_q[0].exact && s_axil_bresp !== write_expect_q[0].resp)
           tb_error($sformatf(
                    "write %03h = %08h: response %0d, expected %0d",

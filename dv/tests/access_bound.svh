@@ -51,8 +51,7 @@ task automatic access_case(string name, table_command_e command, int unsigned bu
       while (phase_of(first) != 0) first++;
       for (int unsigned window = 1; window <= busy; window++) begin
         if (window == idle) continue;
-        due[random_report(1, 0, first + PHASES * (window - 1) + 1)] =
-            first + PHASES * (window - 1) + 1;
+        due[random_report(1, 0, first+PHASES*(window-1)+1)] = first + PHASES * (window - 1) + 1;
       end
     end
   join
@@ -64,8 +63,8 @@ task automatic access_case(string name, table_command_e command, int unsigned bu
   end
   if (resp !== expected)
     tb_error($sformatf("%s: response %0d, expected %0d", name, resp, expected));
-  reg_read_check(REG_TABLE_STATUS, 32'(expected == RESP_SLVERR) << TABLE_STATUS_ERROR,
-                 {name, ": TABLE_STATUS"});
+  reg_read_check(REG_TABLE_STATUS, 32'(expected == RESP_SLVERR) << TABLE_STATUS_ERROR, {
+                 name, ": TABLE_STATUS"});
   access_reports_on = 1'b1;
 endtask
 
@@ -92,7 +91,7 @@ task automatic test_access_bound();
   traffic.bad_percent = 0;
   model.start_history();
   access_feed();
-  access_orders_on = 1'b1;
+  access_orders_on  = 1'b1;
   access_reports_on = 1'b1;
   wait_cycles(400);
   stalls_before = report_stall_cycles;
@@ -122,26 +121,27 @@ task automatic test_access_bound();
   table_fill(written, ACCOUNT_STATE_WIDTH);
   access_case("WRITE with 24 busy windows", COMMAND_WRITE, 24, 0, RESP_SLVERR, resp);
   access_reports_on = 1'b0;
-  access_orders_on = 1'b0;
+  access_orders_on  = 1'b0;
   wait_sources_idle();
   wait_cycles(100);
   table_read(TABLE_ACCOUNT_STATE, ACCESS_QUIET_ACCOUNT, image, resp);
   if (image === written) tb_error("a refused WRITE changed its row");
 
   access_reports_on = 1'b1;
-  access_orders_on = 1'b1;
+  access_orders_on  = 1'b1;
   table_address(TABLE_ACCOUNT_STATE, ACCESS_QUIET_ACCOUNT);
   table_fill(written, ACCOUNT_STATE_WIDTH);
   access_case("WRITE with window 16 idle", COMMAND_WRITE, 24, 16, RESP_OKAY, resp);
   access_reports_on = 1'b0;
-  access_orders_on = 1'b0;
+  access_orders_on  = 1'b0;
   wait_sources_idle();
   wait_cycles(100);
   table_read(TABLE_ACCOUNT_STATE, ACCESS_QUIET_ACCOUNT, image, resp);
   if (image !== written) tb_error("a completed WRITE did not change its row");
 
   if (report_stall_cycles != stalls_before)
-    tb_error($sformatf("report stream stalled for %0d cycles", report_stall_cycles - stalls_before));
+    tb_error($sformatf("report stream stalled for %0d cycles", report_stall_cycles - stalls_before
+             ));
   set_enable(1'b1);
   drain();
   final_checks();

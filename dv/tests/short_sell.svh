@@ -1,14 +1,14 @@
 logic [63:0] short_sell_next_id = 64'd12000;
 
 // Orders of one account in windows that follow each other, checked for adjacency.
-task automatic short_sell_paced(int unsigned account, int unsigned instrument, logic [31:0] sells[$]);
+task automatic short_sell_paced(int unsigned account, int unsigned instrument,
+                                logic [31:0] sells[$]);
   int tags[$];
   longint unsigned taken;
   longint unsigned previous;
   foreach (sells[index])
     tags.push_back(send_new(
-        0, account, instrument, 1'b1, short_sell_next_id++, 40'sd1000, sells[index], 0
-    ));
+                   0, account, instrument, 1'b1, short_sell_next_id++, 40'sd1000, sells[index], 0));
   foreach (tags[index]) begin
     wait_taken(tags[index], taken);
     if (index > 0 && taken != previous + PHASES)
@@ -65,8 +65,9 @@ task automatic test_short_sell();
   drain();
   final_checks();
   if (model.reason_count(REASON_SHORT_SELL_RESTRICTED) != 3)
-    tb_error($sformatf("%0d short-sell rejects, expected 3",
-                       model.reason_count(REASON_SHORT_SELL_RESTRICTED)));
+    tb_error($sformatf(
+             "%0d short-sell rejects, expected 3", model.reason_count(REASON_SHORT_SELL_RESTRICTED)
+             ));
   if (model.reason_count(REASON_NONE) != 5)
     tb_error($sformatf("%0d accepts, expected 5", model.reason_count(REASON_NONE)));
 endtask

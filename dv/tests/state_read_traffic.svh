@@ -15,9 +15,9 @@ task automatic state_read_check(table_e id, int unsigned row, int unsigned way);
     tb_error($sformatf("table %0d row %0d way %0d: READ refused four times", id, row, way));
     return;
   end
-  if (!model.read_history_complete) begin
-    tb_error($sformatf("table %0d row %0d way %0d: the model kept no history for the READ", id, row,
-                       way));
+  if (!model.read_settled || !model.read_history_complete) begin
+    tb_error($sformatf(
+             "table %0d row %0d way %0d: the model kept no history for the READ", id, row, way));
     return;
   end
   state_reads_checked++;
@@ -26,7 +26,7 @@ task automatic state_read_check(table_e id, int unsigned row, int unsigned way);
     string held;
     held = "";
     foreach (model.read_candidates[index])
-      held = {held, $sformatf("\n  held %0h", model.read_candidates[index])};
+    held = {held, $sformatf("\n  held %0h", model.read_candidates[index])};
     tb_error($sformatf(
              "table %0d row %0d way %0d: READ returned %0h, which the row never held while the READ was open%s",
              id,
@@ -62,18 +62,19 @@ task automatic test_state_read_traffic();
     end
     begin
       wait_cycles(600);
-      sweep_start = cycle;
+      sweep_start   = cycle;
       orders_before = orders_seen;
       for (int unsigned set = 0; set < OPEN_SETS; set++)
-        for (int unsigned way = 0; way < WAYS; way++) state_read_check(TABLE_OPEN_ORDER, set, way);
+      for (int unsigned way = 0; way < WAYS; way++) state_read_check(TABLE_OPEN_ORDER, set, way);
       for (int unsigned set = 0; set < POSITION_SETS; set++)
-        for (int unsigned way = 0; way < WAYS; way++) state_read_check(TABLE_POSITION, set, way);
+      for (int unsigned way = 0; way < WAYS; way++) state_read_check(TABLE_POSITION, set, way);
       for (int unsigned account = 0; account < ACCOUNTS; account++)
-        state_read_check(TABLE_ACCOUNT_STATE, account, 0);
+      state_read_check(TABLE_ACCOUNT_STATE, account, 0);
       windows = (cycle - sweep_start) / PHASES;
       if (orders_seen + 1 < orders_before + windows)
         tb_error($sformatf(
-                 "%0d orders in the %0d windows of the sweep", orders_seen - orders_before, windows));
+                 "%0d orders in the %0d windows of the sweep", orders_seen - orders_before, windows
+                 ));
       sweep_done = 1'b1;
     end
   join

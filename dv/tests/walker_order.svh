@@ -27,8 +27,21 @@ task automatic test_walker_order();
   foreach (low_sets[index]) begin
     id = exposure_id_in_set(index, low_sets[index], next_id);
     next_id = id + 1;
-    tags.push_back(send_new(index, 2, index, 1'b0, id, good_price(index), good_quantity(index, 1),
-                            ANY_PHASE, start + kill_write_latency - 13 + PHASES * index));
+    tags.push_back(send_new(
+                   index,
+                   2,
+                   index,
+                   1'b0,
+                   id,
+                   good_price(
+                       index
+                   ),
+                   good_quantity(
+                       index, 1
+                   ),
+                   ANY_PHASE,
+                   start + kill_write_latency - 13 + PHASES * index
+                   ));
   end
   wait_until_cycle(start);
   u_axil.write(REG_KILL_ACCOUNT, 32'd1, resp, accepted);
@@ -38,8 +51,8 @@ task automatic test_walker_order();
     longint unsigned taken;
     wait_taken(tags[index], taken);
     if (taken > accepted)
-      tb_error($sformatf("order %0d arrived at %0d, after the kill accepted at %0d", index, taken,
-                         accepted));
+      tb_error($sformatf(
+               "order %0d arrived at %0d, after the kill accepted at %0d", index, taken, accepted));
   end
   expected = high_sets.size() + low_sets.size();
   if (gate_cancels_seen != expected)

@@ -5,8 +5,18 @@ task automatic walker_open_in_sets(int unsigned account, int unsigned sets[$],
   foreach (sets[index]) begin
     id = exposure_id_in_set(index % 4, sets[index], next_id);
     next_id = id + 1;
-    void'(send_new(index % 4, account, index % 6, index[0], id, good_price(index % 6),
-                   good_quantity(index % 6, 1)));
+    void'(send_new(
+        index % 4,
+        account,
+        index % 6,
+        index[0],
+        id,
+        good_price(
+            index % 6
+        ),
+        good_quantity(
+            index % 6, 1)
+    ));
   end
   wait_sources_idle();
 endtask
@@ -17,7 +27,7 @@ task automatic walker_check_order(string name, int unsigned from, int unsigned w
   int unsigned returns;
   string order;
   returns = 0;
-  order = "";
+  order   = "";
   for (int unsigned index = from; index < u_scoreboard.gate_cancel_sets.size(); index++) begin
     order = {order, $sformatf(" %0d", u_scoreboard.gate_cancel_sets[index])};
     if (index > from &&
@@ -25,8 +35,13 @@ task automatic walker_check_order(string name, int unsigned from, int unsigned w
       returns++;
   end
   if (returns > wraps)
-    tb_error($sformatf("%s: gate cancels went back to a lower set %0d times, %0d allowed, sets%s",
-                       name, returns, wraps, order));
+    tb_error($sformatf(
+             "%s: gate cancels went back to a lower set %0d times, %0d allowed, sets%s",
+             name,
+             returns,
+             wraps,
+             order
+             ));
 endtask
 
 task automatic test_walker_stall();
@@ -54,8 +69,8 @@ task automatic test_walker_stall();
     wait_cycles(16);
     reg_read(REG_STATUS, status);
     if (model.gate_cancels_missing() <= SKID_DEPTH / 2 + 1)
-      tb_error($sformatf("only %0d gate cancels due with egress stalled",
-                         model.gate_cancels_missing()));
+      tb_error($sformatf(
+               "only %0d gate cancels due with egress stalled", model.gate_cancels_missing()));
     if (!status[STATUS_WALKING]) begin
       tb_error($sformatf(
                "STATUS.walking 0 %0d cycles into the egress stall with %0d gate cancels still due",
@@ -71,8 +86,8 @@ task automatic test_walker_stall();
   wait_status_clear(STATUS_WALKING);
   wait_cycles(2 * SKID_DEPTH);
   if (gate_cancels_seen != sets.size())
-    tb_error($sformatf("%0d gate cancels once the walk ended, expected %0d", gate_cancels_seen,
-                       sets.size()));
+    tb_error($sformatf(
+             "%0d gate cancels once the walk ended, expected %0d", gate_cancels_seen, sets.size()));
   walker_check_order("one kill", 0, 0);
   reg_write(REG_KILL_ACCOUNT, 32'd0);
   drain(100);
@@ -101,8 +116,10 @@ task automatic test_walker_stall();
   wait_status_clear(STATUS_WALKING);
   wait_cycles(2 * SKID_DEPTH);
   if (gate_cancels_seen != sets.size() + 3)
-    tb_error($sformatf("%0d gate cancels after the second walk, expected %0d", gate_cancels_seen,
-                       sets.size() + 3));
+    tb_error(
+        $sformatf(
+        "%0d gate cancels after the second walk, expected %0d", gate_cancels_seen, sets.size() + 3
+        ));
   reg_write(REG_KILL_ACCOUNT, 32'd0);
 
   drain();
