@@ -1,4 +1,4 @@
-// Opens one order of the account in each listed set and returns their sets in ascending order.
+// Opens one order of the account in each listed set.
 task automatic walker_open_in_sets(int unsigned account, int unsigned sets[$],
                                    ref logic [63:0] next_id);
   logic [63:0] id;
