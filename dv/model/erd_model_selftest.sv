@@ -138,27 +138,43 @@ module erd_model_selftest;
     return data;
   endfunction
 
+  // A state-table command here meets no report, so it settles OKAY after the first window.
+  function automatic void settle_access(bit [1:0] response);
+    string complaint;
+    if (!model.state_access_pending()) return;
+    cyc += 8;
+    check("state-table command settles", model.state_access_done(cyc, response, complaint));
+    cyc += 4;
+    check("state-table command found an idle window", model.state_access_check(cyc, complaint));
+  endfunction
+
   function automatic bit [1:0] table_command(int table_id, int row, int way, int command,
                                              row_image_t image);
+    bit [1:0] response;
     for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
       void'(write(REG_TABLE_DATA + 12'(4 * word), image[32*word+:32]));
     end
     void'(write(REG_TABLE_SELECT, table_id));
     void'(write(REG_TABLE_ROW, {6'b0, 2'(way), 24'(row)}));
-    return write(REG_TABLE_COMMAND, command);
+    response = write(REG_TABLE_COMMAND, command);
+    settle_access(response);
+    return response;
   endfunction
 
-  function automatic row_image_t table_read(int table_id, int row, int way, output bit exact);
+  // Exactness is taken over the first `words` words only.
+  function automatic row_image_t table_read(int table_id, int row, int way, output bit exact,
+                                            input int words = TABLE_DATA_WORDS);
     row_image_t image;
     bit word_exact;
     void'(write(REG_TABLE_SELECT, table_id));
     void'(write(REG_TABLE_ROW, {6'b0, 2'(way), 24'(row)}));
     check("table read accepted", write(REG_TABLE_COMMAND, COMMAND_READ) == RESP_OKAY);
+    settle_access(RESP_OKAY);
     cyc += 2;
     exact = 1'b1;
     for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
       image[32*word+:32] = read(REG_TABLE_DATA + 12'(4 * word), word_exact);
-      exact &= word_exact;
+      if (word < words) exact &= word_exact;
     end
     return image;
   endfunction
@@ -563,7 +579,8 @@ module erd_model_selftest;
     cyc += 60;
     foreach (set_ids[way]) begin
       bit exact;
-      row_image_t image = table_read(TABLE_OPEN_ORDER, 14, way, exact);
+      // Requested terms start in word 10 and are open with no replace pending.
+      row_image_t image = table_read(TABLE_OPEN_ORDER, 14, way, exact, 10);
       check($sformatf("set 14 way %0d holds its id", way),
             exact && image[0] &&
             image[5:1] == S2 && image[69:6] == set_ids[way] &&
@@ -926,6 +943,154 @@ module erd_model_selftest;
     check("instrument 1 reads from the table", exact && image[24:1] == 10 && image[56:25] == 5);
   endfunction
 
+  // The testbench pops expectations from the front while a checkpoint is open, so a rollback must
+  // take back only what was pushed since the checkpoint.
+  function automatic void commit_after_pops();
+    bit exact;
+    longint unsigned p;
+    bit [31:0] epoch_before;
+    cyc += 8;
+    check("COMMIT of the full bank", write(REG_COMMIT, 1) == RESP_OKAY);
+    cyc += 4 * 70;
+    check("stage account 8 with a maximum quantity of 5", table_command(
+          TABLE_ACCOUNT,
+          8,
+          0,
+          COMMAND_STAGE,
+          account_image(
+              3'd0,
+              32'd5,
+              64'h7FFF_FFFF_FFFF_FFFF,
+              BIG[95:0],
+              48'd1_000_000_000,
+              48'd1_000_000_000,
+              FAST_RATE,
+              16'd1000)
+          ) == RESP_OKAY);
+    epoch_before = read(REG_EPOCH, exact);
+    p = at_phase(0) + 4;
+    send(p - 4, ORDER_NEW, 0, S1, 8, 33, 64'hB0, 100, 20, tod_at(p - 4));
+    send(p, ORDER_NEW, 0, S1, 8, 33, 64'hB1, 100, 20, tod_at(p));
+    expect_order("order before the checkpoint", p - 4, 1'b1, REASON_NONE);
+    check("COMMIT after a pop from the front", write(REG_COMMIT, 1) == RESP_OKAY && cyc == p + 3);
+    check("one verdict left after the rollback", model.verdict_q.size() == 1);
+    check("one audit record left after the rollback", model.audit_q.size() == 1);
+    expect_order("order at the boundary sees the new limit", p, 1'b0, REASON_MAX_QUANTITY);
+    check("and the new epoch", last_audit.epoch == 8'(epoch_before + 1));
+  endfunction
+
+  // Gate cancels of one walk in set order, one lap back through set 0 per later kill
+  function automatic void walk_order();
+    int sets[3] = '{3, 9, 12};
+    bit [63:0] ids[3];
+    int unsigned set;
+    int unsigned previous;
+    foreach (sets[i]) begin
+      ids[i] = 64'h1000;
+      while (open_set_of(5'(S0), ids[i]) != sets[i]) ids[i]++;
+      new_order($sformatf("open order in set %0d", sets[i]), 0, S0, 16, 33, ids[i], 100, 1, 1'b1,
+                REASON_NONE);
+    end
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_KILL_ACCOUNT_INDEX, 16));
+    void'(write(REG_KILL_ACCOUNT, 1));
+    check("walk starts with set 3", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[0]), set, previous) && set == 3);
+    check("set 9 follows", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[1]), set, previous));
+    void'(write(REG_KILL_ACCOUNT_INDEX, 6));
+    void'(write(REG_KILL_ACCOUNT, 1));
+    check("set 12 follows", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[2]), set, previous));
+    check("a kill during the walk allows set 3 again", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[0]), set, previous) && previous == 12);
+    check("set 9 after it", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[1]), set, previous));
+    check("a second return to set 3 is out of order", !model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[0]), set, previous));
+
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_KILL_SESSION, 32'h0000_0004 | 32'h1 << S3));
+    check("a new walk starts again from set 0", model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[2]), set, previous) && previous == 0);
+    check("and may not go back", !model.gate_cancel_in_order(
+          cancel_beat(0, S0, 16, 33, ids[1]), set, previous));
+    check("a walk is not due before it can show", !model.walk_due(cyc));
+    check("a walk is due with more cancels missing than the skid buffer holds",
+          model.gate_cancels_missing() > 9 && model.walk_due(cyc + 8));
+  endfunction
+
+  // Reports in every one of the 16 windows after a state-table command refuse it in the cycle
+  // after the 16th, and an OKAY comes by the cycle after the fifth window past its slot.
+  function automatic void access_bound();
+    string complaint;
+    bit exact;
+    longint unsigned first;
+    int busy_windows[6] = '{16, 15, 16, 15, 0, 16};
+    bit [1:0] answers[6] = '{
+        RESP_SLVERR,
+        RESP_OKAY,
+        RESP_OKAY,
+        RESP_SLVERR,
+        RESP_OKAY,
+        RESP_SLVERR
+    };
+    int answer_offset[6] = '{64, 64, 64, 64, 64, 65};
+    bit judged[6] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0};
+    bit [31:0] data_before;
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_TABLE_SELECT, TABLE_ACCOUNT_STATE));
+    void'(write(REG_TABLE_ROW, 5));
+    cyc += 2;
+    data_before = read(REG_TABLE_DATA + 12, exact);
+    foreach (answers[case_index]) begin
+      check("state READ accepted", write(REG_TABLE_COMMAND, COMMAND_READ) == RESP_OKAY);
+      first = model.config_cycle(cyc - 1);
+      for (int window = 0; window < busy_windows[case_index]; window++) begin
+        cyc = first + 4 * window + 1;
+        send_report("report in a window after the command", REPORT_ACK, ORDER_NEW, S0, 60, 33,
+                    64'hEE00 + window, 0, 0, REASON_UNKNOWN_ORDER);
+      end
+      cyc = first + answer_offset[case_index];
+      check($sformatf("case %0d settles", case_index), model.state_access_done(
+            cyc, answers[case_index], complaint));
+      cyc += 4;
+      check($sformatf("case %0d is judged as expected", case_index), model.state_access_check(
+            cyc, complaint) == judged[case_index]);
+      if (case_index == 0) begin
+        check("TABLE_STATUS error after the refusal", read(REG_TABLE_STATUS, exact
+              ) == 32'h2 && exact);
+        check("TABLE_DATA kept by the refused READ", read(REG_TABLE_DATA + 12, exact
+              ) == data_before && exact);
+      end
+      cyc += 8;
+    end
+  endfunction
+
+  // A cancel that arrives in the cycle a kill is accepted applies before the walk can mark its
+  // entry, so it is accepted and the walk leaves the entry to it.
+  function automatic void kill_race();
+    longint unsigned tw;
+    bit [63:0] id = 64'h2000;
+    cancel_key_t key;
+    while (open_set_of(5'(S1), id) != 15) id++;
+    key = {5'(S1), id};
+    new_order("order before the kill", 0, S1, 8, 33, id, 100, 1, 1'b1, REASON_NONE);
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_KILL_ACCOUNT_INDEX, 8));
+    tw = cyc;
+    check("kill of account 8", write(REG_KILL_ACCOUNT, 1) == RESP_OKAY);
+    order_step("cancel in the cycle of the kill", tw, ORDER_CANCEL, 0, S1, 8, 33, id, 0, 0, 1'b1,
+               REASON_NONE);
+    void'(model.gate_cancels_missing());
+    check("its entry needs no gate cancel", !model.cancel_set.exists(key
+          ) || model.cancel_set[key].required == 0);
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -950,6 +1115,10 @@ module erd_model_selftest;
     commits();
     kills();
     overflow_and_staging();
+    commit_after_pops();
+    walk_order();
+    access_bound();
+    kill_race();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
