@@ -1009,6 +1009,9 @@ Where requests meet
   sees the earlier's decided effect (Event order). Examples are a fill and a replace of one order in
   the same window in either order, and back-to-back orders on one position.
 - A report and an order in the same cycle: the report applies first.
+- A fill and then a replace of the same order in one window: the replace's dQ and dR are taken
+  against the filled entry, and its position and credit checks apply only when they are positive,
+  even when earlier fills have taken the account over its credit limit.
 - A reference price update and an order: see Reference price beat.
 - A COMMIT and orders: see Shadow commit and staging. A configuration READ meeting a drain sees the
   active bank's row until it has been written, so it never sees an older value.

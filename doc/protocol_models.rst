@@ -77,36 +77,53 @@ unsolicited cancel                 acknowledged is 1
 Table pipeline model
 --------------------
 
-``erd_table_pipeline.m`` runs one set of two ways of one state table cycle by
-cycle on the fixed four-slot schedule. It contains:
+``erd_table_pipeline.m`` runs the state tables through the exposure loop
+round by round. The two events of window W (the order and the report-lane
+event) apply together in round W+4, and every table access in a round keeps
+its cycle:
 
-* 4-cycle windows, with orders reading the array at W+2 phase 0 and reports
-  at phase 1,
-* the history lookup in the two cycles before the event's own sub-slot (W+3
-  phases 2 and 3 for sub-slot A, W+4 phases 0 and 1 for sub-slot B) and the
-  bypass of the sub-slot immediately before it,
-* the apply in sub-slot A or B of W+4 in arrival order, with a report ahead of
-  an order that arrives in the same cycle,
-* the array write at W+5, orders at phase 2 and reports at phase 3, dropped
-  when the history holds a younger write to the same way,
-* an 8-entry write history, oldest evicted first.
+* phase 0: the history push of round W+3's final images (L4), the L0
+  resolve of the round from the rows captured at W+3 and the bypass of round
+  W+3, and the order-lane array read of window W+2,
+* phase 1: the report-lane array read and the W+3 history lookup, which
+  takes the youngest history entry per way over the rows read at W+2,
+* phase 2 and 3: the order-lane and report-lane array writes of round W+3,
+* end of phase 3 (L3): the decision, the accept and reject images of both
+  lanes and the round's writes.
 
-Every window draws whether an order, a report, both (in either arrival order)
-or nothing arrives. Each event then reads, looks up and applies, and at apply
-it draws whether it writes way 0, way 1 or nothing. Walker visits and
-register accesses ride the report lane with the same timing, so the report
-lane covers them.
+It contains the open-order set (two ways), the position set (one way) and
+the account row of one account, each with its array rows, its four-entry
+write history (an age-ordered shift register, oldest evicted first) and the
+bypass. Inside the round the earlier arrival applies first and the report
+lane wins a tie. The later event's pre-image of every table is the earlier
+event's post-image, way-valid bits included. When the order is first, the
+report's effects are computed on both of its outcomes and the decision picks
+one. A rejected later order writes its checkpoint, the earlier event's
+post-image, to the ways it would have changed. When both events write one
+way, only the later image is pushed and written. A fill followed by a
+replace of the same order in one round is checked as the loop does it, on
+the L0 entry with two sums per check, each pair gated by the change against
+the filled entry being positive.
 
-Every write adds one to a way. The model checks that each event's operand on
-both ways equals what a serial machine applying the events in arrival order
-holds, once after the lookup (history and array read together, before the
-bypass) and once at apply. It also checks that the youngest history entry of
-each way, or the array row when there is none, always equals the serial value,
-that the array equals it whenever no write is pending, that no history entry
-is evicted before its write has landed, and that no write lands after a
-younger write to the same way. Covers confirm that a report in sub-slot A and
-an order in sub-slot B of one window do write the same way, and that both
-bypass paths deliver a value the lookup did not have.
+Each round draws an order (new, cancel or replace), a report-lane event
+(partial or full fill, cancel ack, ack of a replace, walker visit) and their
+arrival order. Three client order ids K0 and K1 on one instrument and K2 on
+another fall in the one open-order set. Quantities are 1 or 2 lots, prices 1
+or 2 with a multiplier of 1, fills execute at price 2, the long limit is 3
+and the credit limit 4. Orders are buys.
+
+A serial machine applies the same events in arrival order with the rules of
+the specification. The model checks that:
+
+* the L0 pre-image of every round equals the serial state before the round,
+* every verdict and reason equals the serial one, and the round's final
+  images equal the serial state after it,
+* the youngest copy of every row (unpushed round, history, array) equals
+  the serial state, and the array equals it once the round's writes have
+  landed,
+* one event writes at most one way of each table, and both lanes read the
+  same rows,
+* no state is stuck (Rumur deadlock check).
 
 Results
 -------
@@ -116,41 +133,54 @@ fragment included, on an 8-core host with two verifier threads per run (one
 for the runs that must find a counterexample). The time is the wall time of
 the verifier alone.
 
-==========================  =============================  ====================================  ==========  =======
-run                         setting                        result                                states      time
-==========================  =============================  ====================================  ==========  =======
-order_protocol              rules as specified             passes                                124,224     2 s
-table_pipeline              as designed, history of 8      passes                                1,583,692   61 s
-==========================  =============================  ====================================  ==========  =======
+==========================  ===========================================  ========  ==========  =======
+run                         setting                                      result    states      time
+==========================  ===========================================  ========  ==========  =======
+order_protocol              rules as specified                           passes    124,224     3 s
+table_pipeline_cancel       new, cancel, fill, cancel ack, walker visit  passes    365,818     123 s
+table_pipeline_replace      new, replace, fill, cancel ack, replace ack  passes    98,226      33 s
+==========================  ===========================================  ========  ==========  =======
 
-``make model`` took about a minute in total and passes. The specification adopted the rule change
-for P1 below, so the first variant keeps the earlier rule and must find P1.
+The replace run has only K0 and K1, which keeps it inside the limit. With
+every event kind in one run the pipeline model explored 920,000 states in
+300 s on one thread with 576,000 still queued, so it is split as above.
+``make model`` took about three minutes and passes.
 
-=====================================  =========================================  ============================  ==========  =======
-variant                                setting                                    result                        states      time
-=====================================  =========================================  ============================  ==========  =======
-protocol_cancel_rule_before            walker cancel rule before the P1 change    finds P1                      18,342      < 1 s
-protocol_unexpected_counted            unexpected reports applied, not errors     passes                        384,502     6 s
-protocol_literal_replace               literal replace, change for P1             passes                        145,636     3 s
-protocol_request_takes_fills           fills reduce requested terms, P1 change    passes                        122,368     2 s
-protocol_request_takes_fills_literal   the same with a literal replace            finds P2                      8,769       < 1 s
-protocol_key_reuse                     key reused, change for P1, channels of 3   finds P3                      14,774      1 s
-protocol_key_reuse_exchange_rejects    the same, exchange rejects a used key      passes                        633,599     8 s
-pipeline_history_6                     history of 6                               passes                        935,916     18 s
-pipeline_history_5                     history of 5                               finds T4                      257,072     7 s
-pipeline_lookup_at_w3                  lookup at W+3, own window bypass only      finds T1                      9,078       < 1 s
-pipeline_forward_unlanded              youngest write not yet landed wins         finds T2                      41,400      1 s
-pipeline_no_drop                       no write dropped                           finds T3                      40,306      < 1 s
-=====================================  =========================================  ============================  ==========  =======
+The specification adopted the rule change for P1 below, so the first
+variant keeps the earlier rule and must find P1. The pipeline variants run
+with new orders, fills and cancel acks only (the replace variants use the
+event kinds of the replace run) and each puts back one fault of an earlier
+loop or of the plan.
 
-``make model-variants`` took 80 s in total and passes.
+=====================================  =================================================  =======================  ==========  =======
+variant                                setting                                            result                   states      time
+=====================================  =================================================  =======================  ==========  =======
+protocol_cancel_rule_before            walker cancel rule before the P1 change            finds P1                 61,758      1 s
+protocol_unexpected_counted            unexpected reports applied, not errors             passes                   124,224     2 s
+protocol_literal_replace               literal replace, change for P1                     passes                   145,636     2 s
+protocol_request_takes_fills           fills reduce requested terms, P1 change            passes                   122,368     2 s
+protocol_request_takes_fills_literal   the same with a literal replace                    finds P2                 8,769       < 1 s
+protocol_key_reuse                     key reused, change for P1, channels of 3           finds P3                 14,774      < 1 s
+protocol_key_reuse_exchange_rejects    the same, exchange rejects a used key              passes                   633,599     10 s
+pipeline_lookup_before_push            lookup samples before round W+2 is pushed          finds T1                 219         < 1 s
+pipeline_forward_unlanded              forwarding skips landed history writes             finds T2                 2,743       1 s
+pipeline_history_3                     history of 3                                       passes                   15,727      3 s
+pipeline_history_2                     history of 2                                       finds T3                 7,598       2 s
+pipeline_no_drop                       both writes to one way kept                        finds T4                 324         < 1 s
+pipeline_select_by_key                 cross-lane selects on equal keys only              finds T5                 37          < 1 s
+pipeline_checkpoint_own_image          rejected later order writes its L0 pre-image       finds T6                 124         < 1 s
+pipeline_replace_pre_fill              replace after a fill uses the pre-fill N           finds T7                 108         < 1 s
+pipeline_replace_ungated               two-sum checks without the positive-change gate    finds T8                 450         < 1 s
+pipeline_fill_live_release             fill releases live terms, closes at zero leaves    finds T9                 35          < 1 s
+=====================================  =================================================  =======================  ==========  =======
+
+``make model-variants`` took about three minutes and passes.
 
 We also ran the protocol model with deeper channels and more kill changes.
 At a channel depth of 8 the state count is the same as at 7 (384,502 with
 unexpected reports applied, 124,224 with the change for P1), so the depth of
 7 cuts no behaviour out. With the change for P1, four and five kill changes
-per order life pass as well (163,804 and 200,428 states). The pipeline model
-also passes with a saturation limit of 1 instead of 2 (957,360 states).
+per order life pass as well (163,804 and 200,428 states).
 
 Findings in the order semantics
 -------------------------------
@@ -215,41 +245,71 @@ specification's assumption on client order ids.
 Findings in the pipeline
 ------------------------
 
-The pipeline as designed passes with a history of 8 and also of 6 entries. The
-variants show which rules it depends on, and each failing case is a directed
-test for the RTL.
+The loop as planned passes both runs. The variants show which of its rules
+the result depends on, and each failing case is a directed test. In every
+test one session and account send buys, the multiplier is 1, the long limit
+is 3 lots, the credit limit is 4 and fills execute at price 2. K0 and K1
+trade one instrument, and K0, K1 and K2 share one open-order set, which a
+test at four ways fills with two more keys of that set first. Window W+k is
+k windows after the first order.
 
-T1 is a lookup made too early. If an event looks up the history at W+3 phase 2
-whatever its sub-slot and bypasses only its own window's sub-slot A, it
-misses the previous window's sub-slot B. In the test, in window W an order on
-another position arrives first and the cancel ack of a 60-lot open buy
-arrives after it, so the report applies in sub-slot B. In window W+1 a new
-buy of 50 arrives alone on that position, with a long limit of 100. The order
-must be accepted and the open buy quantity must then read 50.
+T1 is a lookup that samples the history too early. Round W+2 pushes its
+final images at phase 0 of W+3, and the W+3 lookup must see them, because
+the array read at W+2 missed them and the bypass holds only round W+3. A new
+buy of K0 (1 lot at 1) is accepted in window W, window W+1 is idle, and a
+second new buy of K0 in window W+2 must be rejected as a duplicate. The
+faulty loop accepts it.
 
-T2 is forwarding that skips landed writes. If forwarding takes the youngest
-history entry whose write has not landed, an event that read the array before
-that write landed falls back to its stale read. In the test, a new order of
-10 lots is accepted alone in window W. In window W+2 another order arrives
-first and a fill of 10 lots for the new order after it. The fill read
-the array at W+4 phase 1, before the order's write landed at W+5 phase 2, and
-looks up at W+6. It must match the order (net 10, open buy 0) and must not be
-counted as a report for an unknown order.
+T2 is forwarding that skips landed writes. A write of round W+1 lands at W+2
+phase 2, after the W+2 read, so its history entry is still needed although
+it has landed. A new buy of K0 is accepted in window W, windows W+1 and W+2
+are idle, and a new buy of K0 in window W+3 must be rejected as a duplicate.
 
-T3 is a pair of writes out of apply order. If no write is dropped, a report in
-sub-slot A writes at W+5 phase 3 after the younger order in sub-slot B has
-written at phase 2. In the test, a fill and a replace of the same order arrive
-in the same cycle, so the fill takes sub-slot A. Afterwards the entry must
-hold both the fill's effect on the live leaves and the pending replace, and a
-cancel of the order in a later window must see both.
+T3 is a history that is too short. With two entries, window W+4 misses K1 in
+this sequence: K0 new (W), K1 new at phase 0 and a 1-lot fill of K0 at
+phase 1 (W+1), K0 new again (W+2), idle (W+3), full fill of K1 (W+4). The
+fill must match K1 and leave net 2, open buy 1, open notional 1 and
+executed notional 4. One set of two ways cannot need more than three
+entries, so the model does not show the need for the planned four, which
+comes from writes to other sets.
 
-T4 is the history depth. With 5 entries, the report in sub-slot B of window
-W+3 misses the write of window W's order. In the test, windows W to W+3 each
-carry an order and then a report. Window W's order writes a row of the table,
-the next five events write other rows of the same table, and window W+3's
-report touches the first row. It read the array at W+5 phase 1, before the
-first write landed at phase 2, so the write must still be in the history as
-its sixth youngest entry, and the report must see it.
+T4 is a pair of writes to one way. A new buy of K0 is accepted in window W.
+In window W+1 a fill of K0 for 1 lot and a new buy of K0 arrive in the same
+cycle. If both writes are kept, the fill's image lands at phase 3 over the
+order's. The new K0 must stay open with open buy 1 and open notional 1.
+
+T5 is a select on equal keys only (RL1). A new buy of K0 is accepted in
+window W. In window W+1 a fill of K0 for 1 lot closes it and a new buy of K1
+arrives in the same cycle or later. K1 must take the way K0 freed, as the
+lowest free way. In a full set the same case with a cancel ack of K0 makes
+the faulty loop reject K1 with ORDER_SET_FULL.
+
+T6 is a checkpoint without the earlier report (RL2). A new buy of K0 for 2
+lots at 1 is accepted in window W. In window W+1 a full fill of K0 and a new
+buy of K0 for 1 lot arrive, the fill first or in the same cycle. The order
+must be rejected with CREDIT_LIMIT (0 + 4 + 1 > 4), and afterwards net is 2,
+open buy 0, open notional 0 and executed notional 4. The faulty loop writes
+the order's L0 pre-image and loses the fill.
+
+T7 is a replace after a fill of the same order that uses the pre-fill N
+(RL3). A new buy of K0 for 2 lots at 1 is accepted in window W. In window
+W+1 a 1-lot fill of K0 and a replace of K0 to 2 lots at 1 arrive, the fill
+first or in the same cycle. The replace is accepted, leaving open buy 2 and
+open notional 2, so a new buy of K1 for 1 lot in window W+2 must be rejected
+with LONG_LIMIT. The faulty loop reserves 1 lot and 1 less and accepts it.
+
+T8 is the same two-sum check without the gate on a positive change. A new
+buy of K0 for 1 lot is accepted in window W. In window W+1 a 1-lot fill
+closes K0 and a new buy of K0 for 2 lots is accepted. In window W+2 a 1-lot
+fill of K0 and a replace of K0 to 1 lot at 1 arrive, the fill first. Credit
+used is then 5, over the limit, but the replace adds nothing, so it must be
+accepted. The ungated check rejects it with CREDIT_LIMIT.
+
+T9 is a fill that releases live terms under a pending replace (RL5). A new
+buy of K0 for 1 lot is accepted in window W. In window W+1 a replace of K0 to
+1 lot at 1 arrives first and a 1-lot fill of K0 after it. The entry must stay
+open with live leaves 0 and the replace pending, with open buy 1 and open
+notional 1.
 
 Decisions made in the models
 ----------------------------
@@ -268,16 +328,20 @@ specification:
   run (a variant takes the quantity literally), and answers a replace or
   cancel of a closed order with a reject (a replace reject carries leaves 0).
   A replace that leaves 0 open is acked with leaves 0 and closes the order.
-* The first arrival of a window takes sub-slot A, so an event alone in its
-  window takes A.
-* A lookup compares against the history as it stands at the start of its
-  first cycle. An applied write enters the history at the end of its
-  sub-slot's second cycle, so nothing is inserted between the two lookup
-  cycles. In one cycle the lookup samples before that cycle's array write.
-* The drop decision at W+5 looks at history entries younger than the write's
-  own entry. The event applying in sub-slot B during the report write at
-  phase 3 is not yet counted, which is safe because its write lands later.
-* An event that writes nothing makes no history entry.
+* The history push of a round happens at L4, phase 0 of the next round, and
+  the W+3 lookup samples the history at phase 1, after that push (T1).
+* The youngest history entry of a way wins whether its write has landed or
+  not (T2).
+* A rejected later order writes its checkpoint, the earlier event's
+  post-image, to every way it would have changed, so the drop of the earlier
+  write never depends on the decision (T4, T6).
+* In a fill then a replace of the same order in one round, each two-sum
+  check applies only when the replace's change against the filled entry is
+  positive. The plan's form without that gate rejects replaces that the
+  specification accepts (T8).
+* An event that writes nothing makes no history entry, and a walker visit
+  uses the report lane with the same timing as a report. Its place against
+  the order of its window is drawn both ways.
 
 What the models leave out
 -------------------------
@@ -290,16 +354,19 @@ What the models leave out
 * The exchange never overfills. A pending-cancel ack followed later by fills
   is not modelled, because the ack changes nothing at the gate, so the gate
   sees the same sequence as fills followed by the cancel answer.
-* The pipeline model has one set of one table. Writes to other sets only add
-  history entries, and writes to the other way of the set load the history in
-  the same way. The history is an age-ordered shift register instead of a
-  ring with wrap-bit pointers.
-* The pipeline's control does not depend on data, so the pipeline model keeps
-  each copy of a way (array row, history entry, operand, write in flight) as
-  the number of applied writes it misses, saturating at 2. An entry behind a
-  younger write to its own way can never be selected again, so its contents
-  are dropped from the state. Both reductions keep every lost or out-of-order
-  update visible.
-* Arrivals are drawn when a window reaches W+2 and the written way is drawn at
-  apply, because nothing before those points depends on them. Tag compares,
-  the checkpoint and the init sequencer are not modelled.
+* The pipeline model has one set per table, a position set of one way and
+  one account, and orders are buys. Sets of four ways and writes to other
+  sets are not in it, so it cannot show the need for a history of four. The
+  history is an age-ordered shift register instead of a ring with wrap-bit
+  pointers, and an entry behind a younger write to its way is dropped from
+  the state, because it can never be selected again.
+* Events are drawn at L3, because with one set nothing earlier depends on
+  them. Hashing, tag compares, static checks, token buckets, kill bits,
+  register accesses, cancel rejects, the replace reject and the init
+  sequencer are not modelled.
+* The arithmetic is exact on small numbers and says nothing about timing.
+  Executed notional saturates at 5 instead of 2^96 - 1 to keep the state
+  finite. An exchange fill never exceeds the live leaves, and the ack of a
+  replace carries the requested price and never more than the live leaves.
+* Replace and cancel run in different runs, so a replace never meets a
+  client cancel or a walker visit in the model.

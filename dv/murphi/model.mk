@@ -12,10 +12,19 @@ MODEL_CFLAGS ?= -O2 -mcx16
 # Each run names its source, the constants it overrides and, for a run that
 # must find a known counterexample, the text of the error it must report.
 
-MODEL_DESIGN_RUNS := order_protocol table_pipeline
+MODEL_DESIGN_RUNS := order_protocol table_pipeline_cancel table_pipeline_replace
+
+# The pipeline is checked in two runs with different event mixes, because
+# all event kinds together do not finish within the time limit.
+PIPELINE_CANCEL_EVENTS := DRAW_REPLACE=0 DRAW_REPLACE_ACK=0
+PIPELINE_REPLACE_EVENTS := KEYS=2 DRAW_CANCEL=0 DRAW_VISIT=0
+PIPELINE_FAULT_EVENTS := DRAW_CANCEL=0 DRAW_REPLACE=0 DRAW_REPLACE_ACK=0 DRAW_VISIT=0
 
 $(MODEL_BUILD_DIR)/order_protocol.result: MODEL_SOURCE := erd_order_protocol
-$(MODEL_BUILD_DIR)/table_pipeline.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/table_pipeline_cancel.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/table_pipeline_cancel.result: MODEL_SET := $(PIPELINE_CANCEL_EVENTS)
+$(MODEL_BUILD_DIR)/table_pipeline_replace.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/table_pipeline_replace.result: MODEL_SET := $(PIPELINE_REPLACE_EVENTS)
 
 # VARIANT RUNS
 
@@ -27,11 +36,16 @@ MODEL_VARIANT_RUNS := \
   protocol_request_takes_fills_literal \
   protocol_key_reuse \
   protocol_key_reuse_exchange_rejects \
-  pipeline_history_6 \
-  pipeline_history_5 \
-  pipeline_lookup_at_w3 \
+  pipeline_lookup_before_push \
   pipeline_forward_unlanded \
-  pipeline_no_drop
+  pipeline_history_3 \
+  pipeline_history_2 \
+  pipeline_no_drop \
+  pipeline_select_by_key \
+  pipeline_checkpoint_own_image \
+  pipeline_replace_pre_fill \
+  pipeline_replace_ungated \
+  pipeline_fill_live_release
 
 $(MODEL_BUILD_DIR)/protocol_cancel_rule_before.result: MODEL_SOURCE := erd_order_protocol
 $(MODEL_BUILD_DIR)/protocol_cancel_rule_before.result: MODEL_SET := CANCEL_RULE_CHANGE=0
@@ -57,24 +71,47 @@ $(MODEL_BUILD_DIR)/protocol_key_reuse.result: MODEL_EXPECT := quantity never und
 $(MODEL_BUILD_DIR)/protocol_key_reuse_exchange_rejects.result: MODEL_SOURCE := erd_order_protocol
 $(MODEL_BUILD_DIR)/protocol_key_reuse_exchange_rejects.result: MODEL_SET := KEY_REUSE=2 CANCEL_RULE_CHANGE=1 UNEXPECTED_IS_ERROR=0 CHANNEL_DEPTH=3
 
-$(MODEL_BUILD_DIR)/pipeline_history_6.result: MODEL_SOURCE := erd_table_pipeline
-$(MODEL_BUILD_DIR)/pipeline_history_6.result: MODEL_SET := HISTORY_DEPTH=6
+PIPELINE_FAULT := round images differ from the serial machine
+PIPELINE_STALE := L0 pre-image differs from the serial machine
 
-$(MODEL_BUILD_DIR)/pipeline_history_5.result: MODEL_SOURCE := erd_table_pipeline
-$(MODEL_BUILD_DIR)/pipeline_history_5.result: MODEL_SET := HISTORY_DEPTH=5
-$(MODEL_BUILD_DIR)/pipeline_history_5.result: MODEL_EXPECT := history and array read miss an older write
-
-$(MODEL_BUILD_DIR)/pipeline_lookup_at_w3.result: MODEL_SOURCE := erd_table_pipeline
-$(MODEL_BUILD_DIR)/pipeline_lookup_at_w3.result: MODEL_SET := LOOKUP_RULE=1
-$(MODEL_BUILD_DIR)/pipeline_lookup_at_w3.result: MODEL_EXPECT := event operand differs from the serial machine
+$(MODEL_BUILD_DIR)/pipeline_lookup_before_push.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_lookup_before_push.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) LOOKUP_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_lookup_before_push.result: MODEL_EXPECT := $(PIPELINE_STALE)
 
 $(MODEL_BUILD_DIR)/pipeline_forward_unlanded.result: MODEL_SOURCE := erd_table_pipeline
-$(MODEL_BUILD_DIR)/pipeline_forward_unlanded.result: MODEL_SET := FORWARD_RULE=1
-$(MODEL_BUILD_DIR)/pipeline_forward_unlanded.result: MODEL_EXPECT := history and array read miss an older write
+$(MODEL_BUILD_DIR)/pipeline_forward_unlanded.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) FORWARD_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_forward_unlanded.result: MODEL_EXPECT := $(PIPELINE_STALE)
+
+$(MODEL_BUILD_DIR)/pipeline_history_3.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_history_3.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) HISTORY_DEPTH=3
+
+$(MODEL_BUILD_DIR)/pipeline_history_2.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_history_2.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) HISTORY_DEPTH=2
+$(MODEL_BUILD_DIR)/pipeline_history_2.result: MODEL_EXPECT := $(PIPELINE_STALE)
 
 $(MODEL_BUILD_DIR)/pipeline_no_drop.result: MODEL_SOURCE := erd_table_pipeline
-$(MODEL_BUILD_DIR)/pipeline_no_drop.result: MODEL_SET := DROP_RULE=1
-$(MODEL_BUILD_DIR)/pipeline_no_drop.result: MODEL_EXPECT := write lands after a younger write to the same way
+$(MODEL_BUILD_DIR)/pipeline_no_drop.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) DROP_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_no_drop.result: MODEL_EXPECT := drained array holds the serial state
+
+$(MODEL_BUILD_DIR)/pipeline_select_by_key.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_select_by_key.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) SELECT_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_select_by_key.result: MODEL_EXPECT := $(PIPELINE_FAULT)
+
+$(MODEL_BUILD_DIR)/pipeline_checkpoint_own_image.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_checkpoint_own_image.result: MODEL_SET := $(PIPELINE_FAULT_EVENTS) CHECKPOINT_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_checkpoint_own_image.result: MODEL_EXPECT := $(PIPELINE_FAULT)
+
+$(MODEL_BUILD_DIR)/pipeline_replace_pre_fill.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_replace_pre_fill.result: MODEL_SET := $(PIPELINE_REPLACE_EVENTS) REPLACE_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_replace_pre_fill.result: MODEL_EXPECT := $(PIPELINE_FAULT)
+
+$(MODEL_BUILD_DIR)/pipeline_replace_ungated.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_replace_ungated.result: MODEL_SET := $(PIPELINE_REPLACE_EVENTS) REPLACE_RULE=2
+$(MODEL_BUILD_DIR)/pipeline_replace_ungated.result: MODEL_EXPECT := verdict differs from the serial machine
+
+$(MODEL_BUILD_DIR)/pipeline_fill_live_release.result: MODEL_SOURCE := erd_table_pipeline
+$(MODEL_BUILD_DIR)/pipeline_fill_live_release.result: MODEL_SET := $(PIPELINE_REPLACE_EVENTS) FILL_RULE=1
+$(MODEL_BUILD_DIR)/pipeline_fill_live_release.result: MODEL_EXPECT := $(PIPELINE_FAULT)
 
 # ONE RUN
 # A run that must find a counterexample uses one thread, so the search is
