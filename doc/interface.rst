@@ -506,7 +506,8 @@ Open orders and reports
 The open-order table is a 4-way set-associative table. The key is (session, client order id). An
 entry holds the account, instrument, side, the live terms (price, open quantity ``leaves``, U and
 N = leaves x U), the requested terms of an unanswered replace (open quantity and N), and the flags
-acknowledged, replace pending, cancel pending and cancel requested.
+acknowledged, replace pending, cancel pending and cancel requested. The requested terms are 0 while no
+replace is pending.
 
 An entry reserves open quantity Q and open notional R against its position and account:
 
@@ -632,7 +633,8 @@ visits that marked their entries. For one kill with no cancel reject during the 
 cancels therefore leave in ascending order of the set index of their (session, client order id).
 
 STATUS.walking is 1 from the cycle after a new kill until the walk has ended and every gate cancel
-it queued has been taken into the egress skid buffer. With egress stalled it therefore stays 1.
+it queued has been taken into the egress skid buffer. Gate cancels enter egress through the skid
+buffer, so with egress stalled the bit stays 1 while a cancel of the walk still waits for room there.
 
 Configuration registers
 -----------------------
@@ -798,7 +800,8 @@ Configuration changes while trading are staged and committed together at an epoc
   visit. A command that takes the slot of window k receives its write response no later than the
   cycle after the last cycle of window k + 5. If none of the 16 slots is idle, the command gives
   SLVERR in the cycle after the last cycle of the 16th window, sets TABLE_STATUS.error and changes
-  nothing. A command that takes the slot of the 16th window completes normally. A report stream at
+  nothing, and a refused READ leaves TABLE_DATA unchanged. A command that takes the slot of the 16th
+  window completes normally. A report stream at
   full rate is never slowed by a command.
 - Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
   TABLE_STATUS.error. Selecting a row or way out of range is refused too.
