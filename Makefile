@@ -47,9 +47,9 @@ header-test:
 unit-test:
 	@mkdir -p $(BUILD)/unit
 	@pass=0; fail=0; \
-	for unit in wrappers booth order_table exposure; do \
+	for unit in wrappers booth order_table exposure model; do \
 	  list=dv/unit/$$unit.f; [ -f $$list ] || { echo "missing $$list"; fail=$$((fail+1)); continue; }; \
-	  top=$$(grep -o 'erd_[a-z_]*_tb' $$list | tail -1); \
+	  top=$$(grep -o 'erd_[a-z_]*_\(tb\|selftest\)' $$list | tail -1); \
 	  if $(VERILATOR_SIM) +define+ERD_SIZE_SMALL -Mdir $(BUILD)/unit/$$unit -f $$list --top-module $$top \
 	       > $(BUILD)/unit/$$unit.build.log 2>&1 && \
 	     $(BUILD)/unit/$$unit/V$$top +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/unit/$$unit.log 2>&1 && \
