@@ -506,7 +506,8 @@ Open orders and reports
 The open-order table is a 4-way set-associative table. The key is (session, client order id). An
 entry holds the account, instrument, side, the live terms (price, open quantity ``leaves``, U and
 N = leaves x U), the requested terms of an unanswered replace (open quantity and N), and the flags
-acknowledged, replace pending, cancel pending and cancel requested.
+acknowledged, replace pending, cancel pending and cancel requested. The requested terms are 0 while no
+replace is pending.
 
 An entry reserves open quantity Q and open notional R against its position and account:
 
@@ -632,7 +633,8 @@ visits that marked their entries. For one kill with no cancel reject during the 
 cancels therefore leave in ascending order of the set index of their (session, client order id).
 
 STATUS.walking is 1 from the cycle after a new kill until the walk has ended and every gate cancel
-it queued has been taken into the egress skid buffer. With egress stalled it therefore stays 1.
+it queued has been taken into the egress skid buffer. Gate cancels enter egress through the skid
+buffer, so with egress stalled the bit stays 1 while a cancel of the walk still waits for room there.
 
 Configuration registers
 -----------------------
@@ -792,9 +794,15 @@ Configuration changes while trading are staged and committed together at an epoc
 - READ and WRITE of a state table are events of the sequence (see Event order). WRITE is allowed only
   while CONTROL.enable is 0. READ returns the current value including every earlier event.
 - A state-table command waits for a window whose report slot is idle. Reports and walker visits
-  come first, so the command is offered to the report slots of the 16 windows that begin after its
-  TABLE_COMMAND write is accepted. If none of them is idle, the command completes with SLVERR, sets
-  TABLE_STATUS.error and changes nothing. A report stream at full rate is never slowed by a command.
+  come first, so the command is offered to the report slots of the 16 windows whose phase-0 cycle
+  comes after tw, the cycle in which its TABLE_COMMAND write is accepted (the later of the aw and w
+  handshakes). It takes the first of these slots in which no report arrived and the walker does not
+  visit. A command that takes the slot of window k receives its write response no later than the
+  cycle after the last cycle of window k + 5. If none of the 16 slots is idle, the command gives
+  SLVERR in the cycle after the last cycle of the 16th window, sets TABLE_STATUS.error and changes
+  nothing, and a refused READ leaves TABLE_DATA unchanged. A command that takes the slot of the 16th
+  window completes normally. A report stream at
+  full rate is never slowed by a command.
 - Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
   TABLE_STATUS.error. Selecting a row or way out of range is refused too.
 
@@ -1009,6 +1017,9 @@ Where requests meet
   sees the earlier's decided effect (Event order). Examples are a fill and a replace of one order in
   the same window in either order, and back-to-back orders on one position.
 - A report and an order in the same cycle: the report applies first.
+- A fill and then a replace of the same order in one window: the replace's dQ and dR are taken
+  against the filled entry, and its position and credit checks apply only when they are positive,
+  even when earlier fills have taken the account over its credit limit.
 - A reference price update and an order: see Reference price beat.
 - A COMMIT and orders: see Shadow commit and staging. A configuration READ meeting a drain sees the
   active bank's row until it has been written, so it never sees an older value.

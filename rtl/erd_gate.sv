@@ -69,7 +69,6 @@ module erd_gate
   logic gate_rst_n;
 
   // SCHEDULE AND LANES
-  logic [PHASE_WIDTH-1:0] ingress_all_phase_q;
   logic [CYCLE_STAMP_WIDTH-1:0] ingress_all_cycle_q;
   lane_t ingress_all_order_w1;
   lane_t ingress_all_order_w2;
@@ -222,7 +221,6 @@ module erd_gate
       .ingress_price_beat_q      (ingress_price_beat_q),
       .ingress_price_tod_q       (ingress_price_tod_q),
       .ingress_price_phase_q     (ingress_price_phase_q),
-      .ingress_all_phase_q       (ingress_all_phase_q),
       .ingress_all_cycle_q       (ingress_all_cycle_q),
       .ingress_all_order_w1      (ingress_all_order_w1),
       .ingress_all_order_w2      (ingress_all_order_w2),
@@ -255,7 +253,6 @@ module erd_gate
       .s_axil_rready            (s_axil_rready),
       .s_axil_rdata             (s_axil_rdata),
       .s_axil_rresp             (s_axil_rresp),
-      .ingress_all_phase_q      (ingress_all_phase_q),
       .regs_all_init_active_q   (regs_all_init_active_q),
       .regs_all_init_row_q      (regs_all_init_row_q),
       .regs_all_enable_q        (regs_all_enable_q),
@@ -319,7 +316,6 @@ module erd_gate
   erd_notional_mul u_notional_mul (
       .clk                            (clk),
       .rst_n                          (gate_rst_n),
-      .ingress_all_phase_q            (ingress_all_phase_q),
       .ingress_all_order_w2           (ingress_all_order_w2),
       .ingress_all_report_w2          (ingress_all_report_w2),
       .tables_all_order_instrument_w2 (tables_all_order_instrument_w2),

@@ -3,6 +3,8 @@ dv/checkers/erd_check_eval_chk.sv
 dv/checkers/erd_egress_skid_formal_chk.sv
 dv/checkers/erd_exposure_chk.sv
 dv/checkers/erd_fifo_chk.sv
+dv/checkers/erd_phase_chk.sv
+dv/checkers/erd_phase_ring_chk.sv
 dv/checkers/erd_fwd_history_formal_chk.sv
 dv/checkers/erd_ingress_chk.sv
 dv/checkers/erd_order_table_chk.sv
@@ -22,4 +24,5 @@ dv/checkers/erd_bind_formal.sv
 dv/checkers/erd_bind_ingress.sv
 dv/checkers/erd_bind_kill.sv
 dv/checkers/erd_bind_order.sv
+dv/checkers/erd_bind_phase.sv
 dv/checkers/erd_bind_wrappers.sv

@@ -36,8 +36,11 @@ module erd_tb_monitor
 );
   import erd_tb_pkg::*;
 
-  localparam int unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
-  localparam int unsigned ORDER_BEATS = 2;
+  localparam longint unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
+  localparam longint unsigned ORDER_BEATS = 2;
+  localparam longint unsigned SKID_BEATS = SKID_DEPTH;
+  localparam longint unsigned WINDOW_CYCLES = PHASES;
+  localparam longint unsigned INIT_CYCLES = INIT_ROWS;
 
   // RESET AND INIT TRACKING
   bit in_reset;
@@ -139,7 +142,7 @@ module erd_tb_monitor
                    s_report_tready,
                    s_ref_tready
                    ));
-        if (cycle < reset_rise_cycle + RESET_TAIL + INIT_ROWS)
+        if (cycle < reset_rise_cycle + RESET_TAIL + INIT_CYCLES)
           tb_error($sformatf(
                    "streams open %0d cycles after reset, before init could finish",
                    cycle - reset_rise_cycle
@@ -173,10 +176,11 @@ module erd_tb_monitor
           bit [1:0] resp;
           model.axil_write(cycle, aw_addr, w_data, resp);
           expect_write.cycle = cycle;
-          expect_write.addr  = aw_addr;
-          expect_write.data  = w_data;
-          expect_write.resp  = resp;
+          expect_write.addr = aw_addr;
+          expect_write.data = w_data;
+          expect_write.resp = resp;
           expect_write.exact = model.last_write_exact;
+          expect_write.settles = model.last_write_settles;
           write_expect_q.push_back(expect_write);
           tb_debug($sformatf("axil write %03h = %08h", aw_addr, w_data));
           aw_held = 1'b0;
@@ -191,10 +195,11 @@ module erd_tb_monitor
           bit exact;
           model.axil_read(cycle, s_axil_araddr, data, resp, exact);
           expect_read.cycle = cycle;
-          expect_read.addr  = s_axil_araddr;
-          expect_read.data  = data;
-          expect_read.resp  = resp;
+          expect_read.addr = s_axil_araddr;
+          expect_read.data = data;
+          expect_read.resp = resp;
           expect_read.exact = exact;
+          expect_read.walk_due = model.walk_due(cycle);
           read_expect_q.push_back(expect_read);
         end
 
@@ -205,7 +210,7 @@ module erd_tb_monitor
       kill_pin_sampled = kill_pin;
 
       if (rst_n && streams_open) begin
-        window = (cycle - open_cycle) / PHASES;
+        window = (cycle - open_cycle) / WINDOW_CYCLES;
 
         // ORDER STREAM
         second_beat = order_second_due;
@@ -225,7 +230,7 @@ module erd_tb_monitor
           order_second_due = 1'b0;
         end else if (new_window(window, order_window, order_started)) begin
           if (!s_order_tready && check_order_room &&
-            skid_in_beats - skid_out_beats + ORDER_BEATS <= SKID_DEPTH)
+            skid_in_beats - skid_out_beats + ORDER_BEATS <= SKID_BEATS)
             tb_error($sformatf(
                      "order tready low in an idle window with %0d beats held in the skid buffer",
                      skid_in_beats - skid_out_beats
