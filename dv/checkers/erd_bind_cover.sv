@@ -32,7 +32,7 @@ bind erd_gate erd_cover u_erd_cover (
     .s_axil_arready            (s_axil_arready),
     .s_axil_bvalid             (s_axil_bvalid),
     .s_axil_bresp              (s_axil_bresp),
-    .ingress_all_phase_q       (ingress_all_phase_q),
+    .ingress_all_phase_q       (u_ingress.window_phase),
     .ingress_all_order_w1      (ingress_all_order_w1),
     .ingress_all_order_w2      (ingress_all_order_w2),
     .ingress_all_order_w3      (ingress_all_order_w3),

@@ -36,7 +36,7 @@ bind erd_ingress erd_ingress_chk u_erd_ingress_chk (
     .ingress_price_beat_q      (ingress_price_beat_q),
     .ingress_price_tod_q       (ingress_price_tod_q),
     .ingress_price_phase_q     (ingress_price_phase_q),
-    .ingress_all_phase_q       (ingress_all_phase_q),
+    .ingress_all_phase_q       (window_phase),
     .ingress_all_cycle_q       (ingress_all_cycle_q),
     .ingress_all_order_w1      (ingress_all_order_w1),
     .ingress_all_order_w2      (ingress_all_order_w2),
