@@ -11,7 +11,9 @@ stream() {
   openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -pbkdf2 < /dev/zero 2> /dev/null
 }
 
-unit_test() {
+# A unit with its own testbench takes that suite. Any other takes the top-level test that drives
+# its unit hardest, which the row's author reviews against the drawn line.
+first_test() {
   case $(basename "$1" .sv) in
     erd_fifo | erd_sram_sp | erd_sync | erd_reset_sync) echo wrappers ;;
     erd_booth_* | erd_dadda_tree | erd_prefix_add) echo booth ;;
@@ -19,7 +21,13 @@ unit_test() {
     erd_exposure | erd_exposure_* | erd_bucket_update | erd_position_* | erd_account_state | erd_credit_check)
       echo exposure
       ;;
-    *) echo top ;;
+    erd_regs | erd_axil_slave | erd_staging_bank | erd_ref_tables) echo commit ;;
+    erd_ref_price | erd_notional_mul | erd_static_checks | erd_check_eval) echo static_checks ;;
+    erd_token_buckets) echo buckets ;;
+    erd_kill_walker | erd_rate_kill) echo kill ;;
+    erd_audit) echo audit_stall ;;
+    erd_verdict_wheel | erd_egress_skid) echo skid_backpressure ;;
+    *) echo random_full ;;
   esac
 }
 
@@ -87,7 +95,7 @@ while IFS=$'\t' read -r file line; do
   IFS=$'\t' read -r _ _ operator kind old new <<< "$row"
   [ "${count[$kind]}" -lt "$PER_KIND" ] || continue
   printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$operator" "$old" "$new" \
-    "$kind" "$(unit_test "$file")" >> "$table"
+    "$kind" "$(first_test "$file")" >> "$table"
   used[$file:$line]=1
   count[$kind]=$((count[$kind] + 1))
   next=$((next + 1))

@@ -12,95 +12,185 @@ mkdir -p "$BUILD/mutants"
 out=$(cd "$BUILD/mutants" && pwd)
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+failing='^TEST .* FAILED|ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog'
 
 rows() {
   grep -P '^m[0-9]+\t' "$table"
 }
 
-# Same simulator command, define and run arguments as the unit-test target of the Makefile.
-sim_command() {
-  make -s --no-print-directory -C "$repo" JOBS="$SIM_JOBS" \
-    --eval='mutants-sim-command: ; @echo $(VERILATOR_SIM)' mutants-sim-command
+# Same commands and run arguments as the unit-test target of the Makefile and dv/tests/tests.mk,
+# printed by make itself so that their quoting survives.
+make_value() {
+  make -s --no-print-directory -C "$repo" "$@" JOBS="$SIM_JOBS" BUILD=obj \
+    --eval='mutants-value: ; @: $(info $(VALUE))' mutants-value
 }
 
-# Builds and runs one unit test in a copy. Prints a status and a detail.
-run_test() {
-  local dir=$1 test=$2 list top status
-  list=dv/unit/$test.f
-  top=$(grep -o 'erd_[a-z_]*_tb' "$dir/$list" | tail -1)
-  status=0
-  (cd "$dir" && timeout "$BUILD_LIMIT" $VERILATOR_SIM +define+ERD_SIZE_SMALL -Mdir obj -f "$list" \
-    --top-module "$top") > "$dir/build.log" 2>&1 || status=$?
-  if [ "$status" -eq 124 ]; then
-    echo "not-run	build time-out after ${BUILD_LIMIT} s"
-    return
-  elif [ "$status" -ne 0 ]; then
-    echo "not-run	build error: $(grep -m 1 '%Error' "$dir/build.log" || echo "exit $status")"
-    return
-  fi
-  status=0
-  (cd "$dir" && timeout "$RUN_LIMIT" "obj/V$top" +verilator+rand+reset+2 +verilator+seed+1) \
-    > "$dir/run.log" 2>&1 || status=$?
-  if [ "$status" -eq 124 ]; then
-    echo "not-run	run time-out after ${RUN_LIMIT} s"
-  elif [ "$status" -eq 0 ] && grep -q ' 0 failed' "$dir/run.log"; then
-    echo "passed	$(grep -m 1 ' 0 failed' "$dir/run.log")"
-  elif grep -q -m 1 -E '^(FAIL|ERROR)|%Error|%Fatal|[Aa]ssert|time-out|watchdog' "$dir/run.log"; then
-    echo "failed	$(grep -m 1 -E '^(FAIL|ERROR)|%Error|%Fatal|[Aa]ssert|time-out|watchdog' "$dir/run.log")"
+# Unit when dv/unit has a file list of that name, top when dv/tests/test_list runs it.
+suite() {
+  if [ -f "$1/dv/unit/$2.f" ]; then
+    echo unit
+  elif [ -n "$(seeds "$1" "$2")" ]; then
+    echo top
   else
-    echo "not-run	crash without a failing line (exit $status)"
+    echo none
   fi
+}
+
+# Seeds of a top-level test. A run marked known fails on the design as it is, so it is left out.
+seeds() {
+  awk -v name="$2" '$1 == name && $3 != "known" { print $2 }' "$1/dv/tests/test_list"
+}
+
+# BUILD AND RUN
+# Each prints a status (passed, failed, not-built, timed-out, crashed) and a detail.
+build() {
+  local dir=$1 suite=$2 test=$3 list top status=0
+  if [ "$suite" = unit ]; then
+    list=dv/unit/$test.f
+    top=$(grep -o 'erd_[a-z_]*_tb' "$dir/$list" | tail -1)
+    (cd "$dir" && timeout "$BUILD_LIMIT" $VERILATOR_SIM +define+ERD_SIZE_SMALL -Mdir obj -f "$list" \
+      --top-module "$top" -o simulator) > "$dir/build.log" 2>&1 || status=$?
+  else
+    mkdir -p "$dir/obj/tb"
+    (cd "$dir" && eval "timeout $BUILD_LIMIT $TB_BUILD") > "$dir/build.log" 2>&1 || status=$?
+    [ "$status" -ne 0 ] || mv "$dir/obj/tb/Verd_tb_top" "$dir/obj/simulator"
+  fi
+  if [ "$status" -eq 124 ]; then
+    echo "timed-out	build time-out after ${BUILD_LIMIT} s"
+  elif [ "$status" -ne 0 ]; then
+    echo "not-built	$(grep -m 1 '%Error' "$dir/build.log" || echo "exit $status")"
+  else
+    echo "passed	built"
+  fi
+}
+
+run() {
+  local dir=$1 suite=$2 test=$3 seed=$4 log pass status=0
+  log=$dir/$test.$seed.log
+  pass="^TEST $test PASSED"
+  if [ "$suite" = unit ]; then
+    pass=' 0 failed'
+    (cd "$dir" && timeout "$RUN_LIMIT" obj/simulator +verilator+rand+reset+2 +verilator+seed+"$seed") \
+      > "$log" 2>&1 || status=$?
+  else
+    (cd "$dir" && eval "timeout $RUN_LIMIT obj/simulator +TEST=$test $RUN_ARGS +verilator+seed+$seed") \
+      > "$log" 2>&1 || status=$?
+  fi
+  if [ "$status" -eq 124 ]; then
+    echo "timed-out	$test $seed: run time-out after ${RUN_LIMIT} s"
+  elif [ "$status" -eq 0 ] && grep -q -E "$pass" "$log"; then
+    echo "passed	$test $seed"
+  elif grep -q -m 1 -E "$failing" "$log"; then
+    echo "failed	$test $seed: $(grep -m 1 -E "$failing" "$log")"
+  else
+    echo "crashed	$test $seed: no failing line (exit $status)"
+  fi
+}
+
+# Every seed of the test. A failing run ends the list, and a time-out is kept only if nothing fails.
+run_all() {
+  local dir=$1 suite=$2 test=$3 seed result worst="" passed=""
+  for seed in $([ "$suite" = unit ] && echo 1 || seeds "$dir" "$test"); do
+    result=$(run "$dir" "$suite" "$test" "$seed")
+    case $result in
+      failed*)
+        worst=$result
+        break
+        ;;
+      passed*) passed+=" $seed" ;;
+      *) [ -n "$worst" ] || worst=$result ;;
+    esac
+  done
+  echo "${worst:-passed	$test, seeds$passed}"
+}
+
+# JOBS
+# The unmutated tests, so that a failing test is never read as a kill. Unit suites build one each
+# and the top-level tests share one build.
+baseline() {
+  local suite=$1 dir result test
+  shift
+  if [ "$suite" = top ]; then
+    dir=$out/build-top
+  else
+    dir=$out/build-unit-$1
+  fi
+  rm -rf "$dir"
+  mkdir -p "$dir" "$out/baseline"
+  cp -r "$out/source/rtl" "$out/source/dv" "$dir/"
+  result=$(build "$dir" "$suite" "$1")
+  for test in "$@"; do
+    printf '%s\n' "$result" > "$out/baseline/$suite.$test"
+  done
+  case $result in
+    passed*)
+      printf '%s\n' "$@" | xargs -P "$SIM_JOBS" -I {} "$0" --baseline-run "$dir" "$suite" {}
+      ;;
+  esac
   rm -rf "$dir/obj"
 }
 
-# The unmutated test of a unit, so that a failing test is never read as a kill.
-baseline() {
-  local test=$1 dir=$out/baseline-$1
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r "$out/source/rtl" "$out/source/dv" "$dir/"
-  run_test "$dir" "$test" > "$dir/result"
-  echo "baseline $test: $(cut -f 1 "$dir/result")"
+baseline_run() {
+  run_all "$1" "$2" "$3" > "$out/baseline/$2.$3"
 }
 
 mutant() {
-  local id=$1 file line operator old new kind test dir current result
+  local id=$1 file line operator old new kind test dir suite at count result detail=""
   IFS=$'\t' read -r id file line operator old new kind test < <(grep -P "^$id\t" "$table")
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  if [ "$test" = top ] || [ ! -f "$out/source/dv/unit/$test.f" ]; then
-    result="not-run	this runner does not run the $test suite yet"
-  elif [ "$(cut -f 1 "$out/baseline-$test/result")" != passed ]; then
-    result="not-run	$test test fails without the fault"
-  else
-    cp -r "$out/source/rtl" "$out/source/dv" "$dir/"
-    current=$(sed -n "${line}p" "$dir/$file")
-    if [ "$current" != "$old" ]; then
-      echo "error: $id is stale, $file:$line reads '$current'" >&2
-      result="stale	$file:$line no longer holds the old text"
-    else
-      OLD="$old" NEW="$new" awk -v line="$line" \
-        'NR == line { if ($0 != ENVIRON["OLD"]) exit 1; $0 = ENVIRON["NEW"] } { print }' \
-        "$dir/$file" > "$dir/mutated.sv"
-      mv "$dir/mutated.sv" "$dir/$file"
-      result=$(run_test "$dir" "$test")
-      case $result in
-        passed*) result="survived	${result#passed	}" ;;
-        failed*) result="killed	${result#failed	}" ;;
-      esac
-    fi
+  cp -r "$out/source/rtl" "$out/source/dv" "$dir/"
+  suite=$(suite "$dir" "$test")
+  at=$line
+  if [ "$(sed -n "${line}p" "$dir/$file" 2> /dev/null)" != "$old" ]; then
+    count=$(grep -c -x -F -- "$old" "$dir/$file" 2> /dev/null || true)
+    at=$(grep -n -x -F -- "$old" "$dir/$file" 2> /dev/null | head -1 | cut -d : -f 1 || true)
+    [ "${count:-0}" -ne 1 ] || detail=" (line $line moved to $at)"
   fi
-  printf '%s\t%s\n' "$id" "$result" > "$dir/result"
-  printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "${result%%	*}" "$file" "$line" "$operator" "$kind" "$test"
+
+  if [ "$suite" = none ]; then
+    result="not-run	no unit or top-level test named $test"
+  elif [ "${count:-1}" = 0 ]; then
+    result="line-gone	$file:$line no longer holds the old text"
+  elif [ "${count:-1}" -gt 1 ]; then
+    result="not-run	$file:$line moved and its old text is on $count lines"
+  else
+    OLD="$old" NEW="$new" awk -v line="$at" \
+      'NR == line { if ($0 != ENVIRON["OLD"]) exit 1; $0 = ENVIRON["NEW"] } { print }' \
+      "$dir/$file" > "$dir/mutated.sv"
+    mv "$dir/mutated.sv" "$dir/$file"
+    result=$(build "$dir" "$suite" "$test")
+    case $result in passed*) result=$(run_all "$dir" "$suite" "$test") ;; esac
+    case $result in
+      passed*) result="survived	${result#passed	}" ;;
+      failed*) result="killed	${result#failed	}" ;;
+      crashed*) result="not-run	${result#crashed	}" ;;
+    esac
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$result$detail" "$test" "$suite" > "$dir/result"
+  rm -rf "$dir/obj"
 }
 
-VERILATOR_SIM=${VERILATOR_SIM:-$(sim_command)}
-export VERILATOR_SIM
+VERILATOR_SIM=${VERILATOR_SIM:-$(make_value VALUE='$(VERILATOR_SIM)')}
+TB_BUILD=${TB_BUILD:-$(make_value -f dv/tests/tests.mk VALUE='$(TB_BUILD)')}
+RUN_ARGS=${RUN_ARGS:-$(make_value -f dv/tests/tests.mk VALUE='$(RUN_ARGS)')}
+export VERILATOR_SIM TB_BUILD RUN_ARGS
 
 case ${1:-} in
-  --baseline) baseline "$2"; exit ;;
-  --mutant) mutant "$2"; exit ;;
+  --baseline)
+    shift
+    baseline "$@"
+    exit
+    ;;
+  --baseline-run)
+    baseline_run "$2" "$3" "$4"
+    exit
+    ;;
+  --mutant)
+    mutant "$2"
+    exit
+    ;;
 esac
 
 if [ $# -gt 0 ]; then
@@ -112,29 +202,60 @@ for id in "${ids[@]}"; do
   grep -q -P "^$id\t" "$table" || { echo "error: no row $id in $table" >&2; exit 1; }
 done
 parallel=$(((JOBS + SIM_JOBS - 1) / SIM_JOBS))
+started=$SECONDS
 
 # One snapshot for the baselines and every row, since the working tree may change during the run.
-rm -rf "$out/source"
+rm -rf "$out/source" "$out/baseline"
 mkdir -p "$out/source"
 cp -r rtl dv "$out/source/"
 
-# BASELINES, THEN ROWS
-mapfile -t tests < <(for id in "${ids[@]}"; do grep -P "^$id\t" "$table" | cut -f 8; done \
-  | sort -u | while read -r test; do [ -f "$out/source/dv/unit/$test.f" ] && echo "$test"; done)
-if [ ${#tests[@]} -gt 0 ]; then
-  printf '%s\n' "${tests[@]}" | xargs -P "$parallel" -I {} "$0" --baseline {}
-fi
-printf '%s\n' "${ids[@]}" | xargs -P "$parallel" -I {} "$0" --mutant {} > /dev/null
+# BASELINES AND ROWS
+# One pool, longest builds first. A row does not wait for its baseline, which is checked below.
+mapfile -t tests < <(for id in "${ids[@]}"; do grep -P "^$id\t" "$table" | cut -f 8; done | sort -u)
+top_tests=()
+unit_tests=()
+for test in "${tests[@]}"; do
+  case $(suite "$out/source" "$test") in
+    top) top_tests+=("$test") ;;
+    unit) unit_tests+=("$test") ;;
+  esac
+done
+{
+  [ ${#top_tests[@]} -eq 0 ] || echo "--baseline top ${top_tests[*]}"
+  for id in "${ids[@]}"; do
+    test=$(grep -P "^$id\t" "$table" | cut -f 8)
+    [ "$(suite "$out/source" "$test")" != top ] || echo "--mutant $id"
+  done
+  for test in "${unit_tests[@]}"; do
+    echo "--baseline unit $test"
+  done
+  for id in "${ids[@]}"; do
+    test=$(grep -P "^$id\t" "$table" | cut -f 8)
+    [ "$(suite "$out/source" "$test")" = top ] || echo "--mutant $id"
+  done
+} | xargs -P "$parallel" -L 1 "$0"
 
 # SUMMARY
 waived=$(grep -c -P '^m[0-9]+\t' "$waivers" || true)
 killed=0
 survived=0
+not_run=0
 unwaived=0
 broken=0
 declare -A reasons
+for result in "$out"/baseline/*; do
+  [ "$(cut -f 1 "$result")" = passed ] || echo "baseline $(basename "$result"): $(cat "$result")"
+done
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ status detail < "$out/$id/result"
+  IFS=$'\t' read -r _ status detail test suite < "$out/$id/result"
+  case $status in
+    killed | survived)
+      if [ "$(cut -f 1 "$out/baseline/$suite.$test" 2> /dev/null)" != passed ]; then
+        status=not-run
+        detail="$test fails without the fault"
+      fi
+      ;;
+  esac
   note=""
   case $status in
     killed) killed=$((killed + 1)) ;;
@@ -146,25 +267,25 @@ for id in "${ids[@]}"; do
         unwaived=$((unwaived + 1))
       fi
       ;;
-    not-run)
-      reason=${detail%%:*}
-      reason=${reason% after *}
-      reasons[$reason]=$((${reasons[$reason]:-0} + 1))
-      case $detail in "this runner does not run the "*" suite yet") ;; *) broken=$((broken + 1)) ;; esac
+    *)
+      not_run=$((not_run + 1))
+      reasons[$status]=$((${reasons[$status]:-0} + 1))
+      [ "$status" = line-gone ] || broken=$((broken + 1))
       ;;
-    *) broken=$((broken + 1)) ;;
   esac
-  printf '%-4s %-9s %s\n' "$id" "$status$note" "$detail"
+  printf '%-4s %-16s %-14s %s\n' "$id" "$status$note" "$test" "$detail"
 done
-echo "mutants: $killed killed, $survived survived"
-not_run=""
-for reason in "${!reasons[@]}"; do
-  not_run+="${not_run:+, }${reasons[$reason]} $reason"
-done
-echo "not-run: ${not_run:-none}"
 
-# A row that could not be judged fails the run as a survivor does, except for a suite not run yet.
+# A row that could not be judged fails the run as a survivor does. A row whose line is gone is
+# retired from the table by dv/mutants/draw.sh and does not fail it.
 status=0
+if [ "$not_run" -gt 0 ]; then
+  summary=""
+  for reason in "${!reasons[@]}"; do
+    summary+="${summary:+, }${reasons[$reason]} $reason"
+  done
+  echo "not run: $summary"
+fi
 if [ "$waived" -gt 2 ]; then
   echo "error: $waivers waives $waived rows, at most two are allowed"
   status=1
@@ -177,4 +298,6 @@ if [ "$broken" -gt 0 ]; then
   echo "error: $broken rows could not be judged"
   status=1
 fi
+echo "run time: $((SECONDS - started)) s with $parallel rows at a time"
+echo "mutants: $killed killed, $survived survived, $not_run not run"
 exit $status
