@@ -436,7 +436,7 @@ exclusion is listed here with its reason.
      - Constant functions that size the tree, as above
    * - ``erd_notional_mul.sv`` 85 to 102 (``scale_term_count``, ``scale_term_shift``)
      - Constant functions that place the basis-point scale terms, as above
-   * - ``erd_regs.sv`` 453 (``default`` of the engine case)
+   * - ``erd_regs.sv`` 455 (``default`` of the engine case)
      - The engine register is reset to IDLE and only ever loaded with one of its five named states,
        so the default arm cannot be reached.
 

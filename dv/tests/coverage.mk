@@ -55,7 +55,7 @@ EXCLUDE := \
 	rtl/erd_notional_mul.sv:102:shift
 
 # Default arm of the command engine case, which only ever holds one of its five named states
-EXCLUDE += rtl/erd_regs.sv:453:default
+EXCLUDE += rtl/erd_regs.sv:455:default
 
 # POINT TABLE
 # Prints type, file, line, comment, hierarchy and count of every point of a coverage data file.
