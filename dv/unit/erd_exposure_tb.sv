@@ -448,7 +448,9 @@ module erd_exposure_tb;
       bit is_new = step.record.event_type == ORDER_NEW;
       order_entry = model.entry_named(step.record);
       ordered = model.order_effect(order_entry, step.record);
-      plan.same_entry = report_first && effect.hit && !is_new &&
+      // The order table takes the report's starting point over only for a replace. A cancel moves
+      // no reservation, so it is given as seen after the report.
+      plan.same_entry = report_first && effect.hit && step.record.event_type == ORDER_REPLACE &&
           same_order_key(step.record, plan.report) && same_place(order_entry, step.record);
       if (plan.same_entry) begin
         plan.order_reservation = effect.fill ?
