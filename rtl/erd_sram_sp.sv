@@ -38,13 +38,6 @@ module erd_sram_sp #(
   localparam int COLUMN_TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int PADDED_WIDTH = COLUMN_TILES * TILE_WIDTH;
 
-  // REQUEST GROUPS
-  // A group is a block of GROUP_ROWS x GROUP_COLUMNS tiles with its own copy of the request stage.
-  localparam int GROUP_COLUMNS = COLUMN_TILES < GROUP_MACROS ? COLUMN_TILES : GROUP_MACROS;
-  localparam int GROUP_ROWS = GROUP_MACROS / GROUP_COLUMNS;
-  localparam int ROW_GROUPS = (ROW_TILES + GROUP_ROWS - 1) / GROUP_ROWS;
-  localparam int COLUMN_GROUPS = (COLUMN_TILES + GROUP_COLUMNS - 1) / GROUP_COLUMNS;
-
   // The row select is kept once per 32 read data bits so that no select flop drives more gates.
   localparam int SELECT_BITS = 32;
   localparam int SELECT_SLICES = (WIDTH + SELECT_BITS - 1) / SELECT_BITS;
@@ -90,17 +83,61 @@ module erd_sram_sp #(
 
     localparam int ROW_WIDTH = ROW_TILES > 1 ? $clog2(ROW_TILES) : 1;
 
-    logic [ROW_WIDTH-1:0]                   request_row;
+    // REQUEST COPIES
+    // A write data bit reaches the macros of its column, a chip enable those of its row, and the
+    // address and write enable reach every macro. Each is copied once per block of at most
+    // GROUP_MACROS of those macros.
+    localparam int TILES = ROW_TILES * COLUMN_TILES;
+    localparam int DATA_COPIES = (ROW_TILES + GROUP_MACROS - 1) / GROUP_MACROS;
+    localparam int ENABLE_COPIES = (COLUMN_TILES + GROUP_MACROS - 1) / GROUP_MACROS;  // per row
+    localparam int CONTROL_COPIES = (TILES + GROUP_MACROS - 1) / GROUP_MACROS;  // in row order
+
+    logic [ROW_WIDTH-1:0] request_row;
+    logic [ROW_TILES-1:0][ENABLE_COPIES-1:0] enable_q;
+    logic [CONTROL_COPIES-1:0] write_q;
+    logic [CONTROL_COPIES-1:0][TILE_ADDR_WIDTH-1:0] address_q;
+    logic [DATA_COPIES-1:0][WIDTH-1:0] write_data_q;
+    logic [DATA_COPIES-1:0][PADDED_WIDTH-1:0] tile_write_data;  // pad bits tied to zero
     // verilator lint_off UNUSEDSIGNAL
     logic [ROW_TILES-1:0][PADDED_WIDTH-1:0] tile_read_data;  // pad bits of the last tile unread
     // verilator lint_on UNUSEDSIGNAL
-    logic [ROW_TILES-1:0]                   read_row_q;
-    logic                                   read_q;
+    logic [ROW_TILES-1:0] read_row_q;
+    logic read_q;
 
     if (ROW_TILES > 1) begin : g_row_index
       assign request_row = ram_address[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
     end else begin : g_one_row
       assign request_row = '0;
+    end
+
+    // Every copy has a process of its own and is kept. Synthesis otherwise merges equal registers,
+    // and it narrows a register whose bits all load the same value even when it is kept.
+    for (genvar row = 0; row < ROW_TILES; row++) begin : g_enable_row
+      for (genvar copy = 0; copy < ENABLE_COPIES; copy++) begin : g_enable_copy
+        (* keep *)
+        always_ff @(posedge clk) begin
+          enable_q[row][copy] <= ram_enable && request_row == ROW_WIDTH'(row);
+        end
+      end
+    end
+
+    for (genvar copy = 0; copy < CONTROL_COPIES; copy++) begin : g_control_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (ram_enable) begin
+          write_q[copy]   <= ram_write;
+          address_q[copy] <= TILE_ADDR_WIDTH'(ram_address);
+        end
+      end
+    end
+
+    for (genvar copy = 0; copy < DATA_COPIES; copy++) begin : g_data_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (ram_enable && ram_write) write_data_q[copy] <= ram_write_data;
+      end
+
+      assign tile_write_data[copy] = PADDED_WIDTH'(write_data_q[copy]);
     end
 
     // READ ROW
@@ -112,73 +149,37 @@ module erd_sram_sp #(
       end
     end
 
-    // GROUPS
-    for (genvar row_group = 0; row_group < ROW_GROUPS; row_group++) begin : g_row_group
-      localparam int FIRST_ROW = row_group * GROUP_ROWS;
-      localparam int ROWS = ROW_TILES - FIRST_ROW < GROUP_ROWS ? ROW_TILES - FIRST_ROW : GROUP_ROWS;
+    // TILES
+    for (genvar row = 0; row < ROW_TILES; row++) begin : g_row
+      localparam int DATA_COPY = row / GROUP_MACROS;
 
-      for (genvar column_group = 0; column_group < COLUMN_GROUPS; column_group++) begin : g_group
-        localparam int FIRST_COLUMN = column_group * GROUP_COLUMNS;
-        localparam int COLUMNS = COLUMN_TILES - FIRST_COLUMN < GROUP_COLUMNS ?
-            COLUMN_TILES - FIRST_COLUMN : GROUP_COLUMNS;
-        localparam int FIRST_BIT = FIRST_COLUMN * TILE_WIDTH;
-        localparam int GROUP_WIDTH = COLUMNS * TILE_WIDTH;
-        // Data bits of this group that exist, the rest are pad bits tied to zero.
-        localparam int DATA_BITS = WIDTH - FIRST_BIT < GROUP_WIDTH ? WIDTH - FIRST_BIT : GROUP_WIDTH;
+      for (genvar column = 0; column < COLUMN_TILES; column++) begin : g_column
+        localparam int FIRST_BIT = column * TILE_WIDTH;
+        localparam int ENABLE_COPY = column / GROUP_MACROS;
+        localparam int CONTROL_COPY = (row * COLUMN_TILES + column) / GROUP_MACROS;
 
-        logic [           ROWS-1:0] enable_q;
-        logic                       write_q;
-        logic [TILE_ADDR_WIDTH-1:0] address_q;
-        logic [      DATA_BITS-1:0] write_data_q;
-        logic [    GROUP_WIDTH-1:0] tile_write_data;
+        logic [TILE_WIDTH-1:0] tile_data;
 
-        // Kept, or synthesis merges the copies of every group back into one.
-        (* keep *)
-        always_ff @(posedge clk) begin
-          for (int row = 0; row < ROWS; row++) begin
-            enable_q[row] <= ram_enable && request_row == ROW_WIDTH'(FIRST_ROW + row);
-          end
-          if (ram_enable) begin
-            write_q   <= ram_write;
-            address_q <= TILE_ADDR_WIDTH'(ram_address);
-          end
-          if (ram_enable && ram_write) write_data_q <= ram_write_data[FIRST_BIT+:DATA_BITS];
-        end
+        assign tile_read_data[row][FIRST_BIT+:TILE_WIDTH] = tile_data;
 
-        always_comb begin
-          tile_write_data = '0;
-          tile_write_data[DATA_BITS-1:0] = write_data_q;
-        end
-
-        // TILES
-        for (genvar row = 0; row < ROWS; row++) begin : g_row
-          for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-            localparam int READ_BIT = (FIRST_COLUMN + column) * TILE_WIDTH;
-
-            logic [TILE_WIDTH-1:0] tile_data;
-
-            assign tile_read_data[FIRST_ROW+row][READ_BIT+:TILE_WIDTH] = tile_data;
-
-            if (USE_NARROW) begin : g_narrow
-              fakeram7_2048x39 u_ram (
-                  .rd_out (tile_data),
-                  .addr_in(address_q),
-                  .we_in  (write_q),
-                  .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-                  .clk    (clk),
-                  .ce_in  (enable_q[row])
-              );
-            end else begin : g_wide
-              fakeram7_256x256 u_ram (
-                  .rd_out (tile_data),
-                  .addr_in(address_q),
-                  .we_in  (write_q),
-                  .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-                  .clk    (clk),
-                  .ce_in  (enable_q[row])
-              );
-            end
-          end
+        if (USE_NARROW) begin : g_narrow
+          fakeram7_2048x39 u_ram (
+              .rd_out (tile_data),
+              .addr_in(address_q[CONTROL_COPY]),
+              .we_in  (write_q[CONTROL_COPY]),
+              .wd_in  (tile_write_data[DATA_COPY][FIRST_BIT+:TILE_WIDTH]),
+              .clk    (clk),
+              .ce_in  (enable_q[row][ENABLE_COPY])
+          );
+        end else begin : g_wide
+          fakeram7_256x256 u_ram (
+              .rd_out (tile_data),
+              .addr_in(address_q[CONTROL_COPY]),
+              .we_in  (write_q[CONTROL_COPY]),
+              .wd_in  (tile_write_data[DATA_COPY][FIRST_BIT+:TILE_WIDTH]),
+              .clk    (clk),
+              .ce_in  (enable_q[row][ENABLE_COPY])
+          );
         end
       end
     end
@@ -186,7 +187,7 @@ module erd_sram_sp #(
     // ROW SELECT
     // Loaded when a read reaches the tiles, so it names the row whose output is read next cycle.
     // It is not reset because read data has no meaning before the first read. The slices are kept
-    // apart in synthesis like the groups.
+    // apart in synthesis like the request copies.
     logic [SELECT_SLICES-1:0][ROW_TILES-1:0] select_q;
 
     (* keep *)

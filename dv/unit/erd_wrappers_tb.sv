@@ -15,17 +15,32 @@ module erd_wrappers_tb;
   localparam int SYNC_WIDTH = 4;
   localparam logic [SYNC_WIDTH-1:0] SYNC_RESET_VALUE = 4'b1010;
 
-  // Shapes: flops, 256x256 tiles 4x2, 2048x39 tiles 2x3, 256x256 tiles 3x2 over a partial depth,
-  // 256x256 tiles 10x1, 2048x39 tiles 2x6, and 2048x39 tiles 2x3 in groups of two macros.
-  localparam int RAM_COUNT = 7;
-  localparam int RAM_DEPTH[RAM_COUNT] = '{64, 1024, 4096, 600, 2560, 4096, 4096};
-  localparam int RAM_WIDTH[RAM_COUNT] = '{24, 300, 100, 300, 200, 200, 100};
-  localparam int RAM_GROUP[RAM_COUNT] = '{4, 4, 4, 4, 4, 4, 2};
+  typedef struct packed {
+    int depth;
+    int width;
+    int group;  // GROUP_MACROS
+  } ram_shape_t;
+
+  // The last four split write data and address into several copies, and most split chip enables.
+  localparam int RAM_COUNT = 11;
+  localparam ram_shape_t RAM_SHAPE[RAM_COUNT] = '{
+      '{depth: 64, width: 24, group: 4},  // flops
+      '{depth: 1024, width: 300, group: 4},  // 256x256 tiles 4x2
+      '{depth: 4096, width: 100, group: 4},  // 2048x39 tiles 2x3
+      '{depth: 600, width: 300, group: 4},  // 256x256 tiles 3x2, partial depth
+      '{depth: 2560, width: 200, group: 4},  // 256x256 tiles 10x1
+      '{depth: 4096, width: 200, group: 4},  // 2048x39 tiles 2x6
+      '{depth: 4096, width: 100, group: 2},  // 2048x39 tiles 2x3
+      '{depth: 10240, width: 200, group: 4},  // 2048x39 tiles 5x6
+      '{depth: 1024, width: 600, group: 2},  // 256x256 tiles 4x3
+      '{depth: 800, width: 700, group: 3},  // 256x256 tiles 4x3, partial depth, one enable copy
+      '{depth: 512, width: 300, group: 1}  // 256x256 tiles 2x2
+  };
   localparam int RAM_BOUNDARY = 256;  // every tile row of either macro starts at a multiple
   localparam int RAM_STEPS = 4000;
   localparam int RAM_HOT_ROWS = 16;
   localparam int RAM_SEED = 2;
-  localparam int RANDOM_BITS = 320;
+  localparam int RANDOM_BITS = 704;
   localparam int RANDOM_CHUNK = 32;
 
   localparam int PERCENT = 100;
@@ -247,8 +262,8 @@ module erd_wrappers_tb;
   localparam bit DIRECTED_UPPER[DIRECTED_STEPS] = '{0, 1, 0, 1, 1, 0, 0, 1, 0, 0};
 
   for (genvar ram = 0; ram < RAM_COUNT; ram++) begin : g_ram
-    localparam int DEPTH = RAM_DEPTH[ram];
-    localparam int WIDTH = RAM_WIDTH[ram];
+    localparam int DEPTH = RAM_SHAPE[ram].depth;
+    localparam int WIDTH = RAM_SHAPE[ram].width;
     localparam int ADDR_WIDTH = $clog2(DEPTH);
 
     logic                  ram_enable = 1'b0;
@@ -260,7 +275,7 @@ module erd_wrappers_tb;
     erd_sram_sp #(
         .DEPTH       (DEPTH),
         .WIDTH       (WIDTH),
-        .GROUP_MACROS(RAM_GROUP[ram])
+        .GROUP_MACROS(RAM_SHAPE[ram].group)
     ) u_ram (
         .clk           (clk),
         .ram_enable    (ram_enable),
