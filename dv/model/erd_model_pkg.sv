@@ -13,6 +13,7 @@ package erd_model_pkg;
   localparam int unsigned ACCOUNT_ROW_BITS = 340;
   localparam int unsigned REF_ROW_BITS = 105;
   localparam int unsigned ORDER_ENTRY_BITS = 467;
+  localparam int unsigned REQUESTED_FIRST_BIT = 339;  // requested leaves, then requested N
   localparam int unsigned POSITION_ENTRY_BITS = 177;
   localparam int unsigned ACCOUNT_STATE_BITS = 304;
   localparam int unsigned TABLE_COUNT = 6;
@@ -1841,6 +1842,14 @@ package erd_model_pkg;
       foreach (st.table_data[i]) begin
         st.table_data[i] = image[32*i+:32];
         st.table_data_exact[i] = exact;
+      end
+      // The specification gives requested terms only for an unanswered replace, so the words
+      // that hold them are left open otherwise.
+      if (table_id == TABLE_OPEN_ORDER && st.orders.exists(slot)) begin
+        if (!st.orders[slot].replace_pending) begin
+          for (int i = REQUESTED_FIRST_BIT / 32; i < TABLE_DATA_WORDS; i++)
+          st.table_data_exact[i] = 1'b0;
+        end
       end
     endfunction
 

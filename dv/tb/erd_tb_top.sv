@@ -8,12 +8,14 @@ module erd_tb_top;
 
   // CLOCK AND RESET
   // The first rising edge is at 2 ns and rst_n falls at 1 ns, so the asynchronous flops see a
-  // real falling edge before any clock edge.
+  // real falling edge before any clock edge. The clock starts low because a random initial value
+  // of 0 would otherwise make a rising edge at time 0, while rst_n is still high.
   logic clk;
   logic rst_n;
 
   initial begin
-    clk = 1'b1;
+    clk = 1'b0;
+    #(2 * HALF_PERIOD) clk = 1'b1;
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
@@ -299,6 +301,16 @@ module erd_tb_top;
   `include "random_full.svh"
   `include "axil_strobes.svh"
   `include "replace_down.svh"
+  `include "round_lib.svh"
+  `include "same_round.svh"
+  `include "back_to_back.svh"
+  `include "fill_replace_adjacent.svh"
+  `include "round_follow.svh"
+  `include "round_set_way.svh"
+  `include "round_reject_keeps_report.svh"
+  `include "round_fill_replace_credit.svh"
+  `include "round_fill_pending_replace.svh"
+  `include "round_select.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -359,6 +371,7 @@ module erd_tb_top;
     tb_note($sformatf("running test %s", test_name));
     known = 1'b0;
     foreach (test_names[index]) if (test_names[index] == test_name) known = 1'b1;
+    if (round_test_known(test_name)) known = 1'b1;
     if (!known) begin
       tb_error($sformatf("no test named %s", test_name));
       finish_test();
@@ -481,6 +494,13 @@ module erd_tb_top;
     if (selected("axil_strobes")) begin
       #0;
       test_axil_strobes();
+      finish_test();
+    end
+
+  initial
+    if (round_test_selected()) begin
+      #0;
+      run_round_test();
       finish_test();
     end
 
