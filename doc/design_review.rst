@@ -6,6 +6,12 @@ reader of the plan and the requirements. Each finding below was worked as a conc
 plan and fixed there. The last column names the directed test or run that covers the case in this
 repository. A row that says "no test yet" has none.
 
+The exposure loop was later rebuilt so that the order and the report of one window pass through
+the loop together in one four-cycle round, the earlier arrival first and a report first on a tie,
+with the later event seeing the earlier one's effect. That plan got the same kind of review, and
+rows RL1 to RL5 hold its findings. Rows DR1 and DR2 say how the round covers the cases they found in
+the earlier loop.
+
 .. list-table:: Findings
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -18,18 +24,29 @@ repository. A row that says "no test yet" has none.
    * - DR1
      - With a report first in every window, an order of window W-1 applied in sub-slot B while the next
        order on the same account had already looked up the history. The later order passed a limit the
-       earlier one had used, and its write erased the earlier exposure.
+       earlier one had used, and its write erased the earlier exposure. The same held for a new order
+       and its cancel, a duplicate new order and consecutive fills.
      - high
-     - Each event looks up the history in the two cycles before its own sub-slot and bypasses the
-       sub-slot just before it.
-     - unit tests order_table and exposure (adjacent sub-slots and windows in both orders); table pipeline model (make model, variant pipeline_lookup_at_w3); top tests full_rate and latency_random
+     - Both events of a window are applied in one round, and the later event takes the earlier one's
+       post-image for every shared index, so an order sees the report of its own window. A round
+       starts from the registered final images of the round before, so it also sees both events of
+       the previous window.
+     - top tests same_round_* (report first, order first and same cycle in one window, and the report
+       or the order in the window before), back_to_back, round_follow (orders of adjacent windows with
+       a report first in each: a limit, a new order and its cancel, a duplicate new order, consecutive
+       fills), full_rate and latency_random; unit tests order_table and exposure; table pipeline
+       model (make model)
    * - DR2
      - A fill in sub-slot A and an order in B on one account: the order's write landed, the fill's was
        dropped, and a later order forwarded the dropped image and lost the order's notional.
      - high
-     - The youngest older write in the history or bypass always wins, landed or not. The array is used
-       only when there is none.
-     - unit tests order_table and exposure (dropped writes); table pipeline model (variants pipeline_forward_unlanded, pipeline_no_drop)
+     - The later event's image already holds the earlier event's change, and only that image is
+       written and pushed to the history, so no dropped image is left to forward. A later event
+       takes the youngest older entry of the history or bypass, landed or not, and the array only
+       when there is none.
+     - top tests round_follow (a fill and an order in one window in every arrangement, then orders one
+       to six windows later that need both changes), round_reject_keeps_report; unit tests
+       order_table and exposure (dropped writes); table pipeline model (make model)
    * - DR3
      - An order rejected for another reason discarded its token refill, so a later order refilled from
        too old a time and was rejected for rate.
@@ -108,3 +125,65 @@ repository. A row that says "no test yet" has none.
      - Every table command and COMMIT is refused with SLVERR until init is done, and STATUS shows init
        done.
      - top test reset_traffic (table command during init answers SLVERR)
+   * - RL1
+     - Open-order set S full with K1 to K4, then a cancel ack for K1 and a new order K5 of set S in one
+       window, the ack first or in the same cycle. Cross-lane selects matched only equal keys, so K5
+       saw four valid ways and was rejected for a full set, where it must be accepted. The same held
+       for a position zeroed by a report in a full position set, and for two new orders that both
+       took the last free way.
+     - high
+     - Same-set flags per table are formed before the round, and the later event's pre-image of
+       every shared index is the earlier event's post-image, way-valid bits included.
+     - top test round_set_way (a full open-order set freed by a cancel ack, a full fill, a reject of
+       the new order or an unsolicited cancel, a full position set freed by a cancel ack or by a fill
+       that brings the net to 0, each in every arrangement; the last free way wanted by new orders of
+       adjacent windows one cycle apart and at drawn phases; a way freed and taken in one round and
+       wanted again in the next window)
+   * - RL2
+     - Full fill of K (1,000 at 110) and, two cycles later in the same window, a buy of 600 on the same
+       position and account rejected for credit. The fill's writes were dropped because the order was
+       later, and the order's checkpoint was its pre-image without the fill, so the fill was lost. A
+       45,000 order in the next window was accepted at 145,000 against a limit of 150,000, where the
+       correct figure is 155,000.
+     - high
+     - The later event's checkpoint is the earlier event's post-image for every shared index. Only
+       the later image is written and pushed.
+     - top test round_reject_keeps_report (the case itself, and the later order rejected for a
+       position limit, an unknown order, a duplicate or a zero quantity beside a full or partial fill,
+       and an accepted order beside an unknown or malformed report, in every arrangement, with the
+       next orders at and one past the credit limit)
+   * - RL3
+     - Fill of 600 of K (1,000 at 100) and a replace of K to 1,100 in the next cycle, with the account
+       at 100,000 of 150,000. Measured from the unfilled terms the replace adds 10,000 and is accepted
+       20,000 over the limit. Measured from the filled terms it adds 70,000, but that took three
+       carry-propagate steps in the decide stage.
+     - high
+     - The replace's change is max(-fU, N_new - N), checked as two carry-save sums in parallel. The
+       quantity change is formed the same way.
+     - top tests round_fill_replace_credit (the case in every arrangement, replaces at and one past
+       the limit after fills at 100 and 90, a replace that adds nothing on an account already over its
+       limit, and the quantity form against a position limit), fill_replace_adjacent,
+       same_round_partial_fill
+   * - RL4
+     - The decide stage could not hold seven carry-save rows, a 96-bit compare, reason priority, the
+       decision and the select of over a thousand image flops in 2.353 ns (a fill first, then an order
+       on the same account).
+     - high
+     - Carry-save folding is done in L2, with one compare per check in L3. Accept and reject images
+       are registered with the decision and selected where they are used (bypass, history push, write
+       data), and the reason is encoded a cycle later.
+     - make synth at full size (worst loop path in the timing notes); no simulation test
+   * - RL5
+     - K live 1,000 at 100, a replace to 1,200 accepted (1,200 and 120,000 reserved), then a full fill of
+       the live 1,000. The plan subtracted 1,000 and N and closed K, leaving 200 and 20,000 reserved
+       with no order behind them. The specification and the RTL already released the change in the
+       reservation, so only the plan was wrong.
+     - high
+     - A fill releases the reservation before it minus the reservation after it, the reservation
+       being the larger of the live and requested terms while a replace is pending. The entry stays
+       until the exchange answers the replace.
+     - top tests round_fill_pending_replace (the case with orders in the same and the next windows at
+       the position and credit limits, a duplicate and a second replace refused while K stays, the
+       ack with 200 live; a partial fill under a replace down and a reject with 0 live after the
+       fill, both in every arrangement), same_round_partial_fill_replace,
+       same_round_full_fill_replace

@@ -67,6 +67,36 @@ Tests
      - Audit sink stalled long enough to drop records, then released
    * - random_full
      - Long random run with every traffic type, commits and kills on fixed seeds
+   * - same_round_<report>
+     - One test per report and the request it answers (ack of a new, replace or cancel, partial and
+       full fill of a live order and under a pending replace, cancel ack, reject of a new, replace or
+       cancel, unsolicited cancel). The report meets, on one open order, position and account, a new
+       order with another key, a new order with the same key, a replace and a cancel. Each pair is
+       run with the report first, the order first, both in one cycle, and either one in the window
+       before, on limits that the report moves. The rows of the case are read back after it.
+   * - back_to_back
+     - Four orders on one position in consecutive windows with the second rejected for the position
+       or credit limit, its collar, as a duplicate, or as a replace, and with a report in every window
+   * - fill_replace_adjacent
+     - A fill and a replace of one order from seven cycles apart in one order of arrival to seven in
+       the other, against a credit limit, a position limit, and a full fill that closes the order
+   * - round_follow
+     - A full fill and a new order of one account in one window, in each arrangement, then orders one
+       to six windows later that need both changes. Orders of adjacent windows with a report first in
+       each: a limit, a new order and its cancel, a duplicate, consecutive fills with an overfill
+   * - round_set_way
+     - A full open-order or position set freed by the report of a window and taken by its order, in
+       each arrangement; two new orders of adjacent windows wanting the last free way
+   * - round_reject_keeps_report
+     - A full or partial fill beside an order rejected for credit, position limit, unknown order,
+       duplicate or zero quantity, and an accepted order beside an unknown or malformed report, with
+       orders at and one past the limit in the next windows
+   * - round_fill_replace_credit
+     - A fill then a replace of the same order in one round or adjacent windows, at and one past
+       the credit and position limits, measured from the filled terms
+   * - round_fill_pending_replace
+     - Fills of an order with a replace pending, up and down, then the exchange's ack or reject,
+       with orders at the limits in the same and the next windows
 
 Requirements and coverage
 -------------------------
@@ -125,7 +155,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S8
      - Event order: a report before an order of the same cycle, every event sees the decided effect
        of all earlier ones, walker visits and state accesses in idle report slots
-     - reports, exposure, random_full
+     - reports, exposure, random_full, same_round_*, round_follow, round_reject_keeps_report
      - cover_order_report_same_cycle, cover_report_then_order_one_account,
        cover_order_then_report_one_account, cover_orders_adjacent_one_account,
        cover_orders_adjacent_one_position, cover_walker_visit_with_order, cover_access_with_order
@@ -137,7 +167,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S10
      - Open orders: duplicate, unknown order, cancel pending, replace pending, full set, replace
        checked on its delta
-     - reports, exposure, random_full
+     - reports, exposure, random_full, same_round_*, round_set_way, round_fill_pending_replace
      - cover_reason_duplicate, cover_reason_unknown_order, cover_reason_cancel_pending,
        cover_reason_replace_pending, cover_reason_order_set_full
    * - S11
@@ -148,7 +178,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_reject_cancel, cover_report_unknown, cover_report_overfill
    * - S12
      - Position and credit checks, position set full, notional saturation
-     - exposure
+     - exposure, back_to_back, round_set_way, round_fill_replace_credit
      - cover_reason_position_set_full, cover_reason_short_sell_restricted,
        cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
        cover_reason_credit_limit
@@ -222,11 +252,11 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - cover_verdict_accept, cover_commit_between_orders
    * - C1
      - Back-to-back orders on one position with the middle one rejected
-     - exposure, random_full
+     - back_to_back, exposure, random_full
      - cover_orders_adjacent_one_position, cover_position_middle_rejected
    * - C2
      - A fill and a replace of one order in adjacent slots
-     - reports
+     - fill_replace_adjacent, round_fill_replace_credit, same_round_partial_fill, reports
      - cover_fill_then_replace, cover_replace_then_fill
    * - C3
      - An epoch commit between consecutive orders
