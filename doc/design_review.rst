@@ -34,8 +34,8 @@ the earlier loop.
      - top tests same_round_* (report first, order first and same cycle in one window, and the report
        or the order in the window before), back_to_back, round_follow (orders of adjacent windows with
        a report first in each: a limit, a new order and its cancel, a duplicate new order, consecutive
-       fills), full_rate and latency_random; unit tests order_table and exposure; table pipeline
-       model (make model)
+       fills), pipeline_duplicate_after_one_idle, pipeline_history_depth, full_rate and
+       latency_random; unit tests order_table and exposure; table pipeline model (make model)
    * - DR2
      - A fill in sub-slot A and an order in B on one account: the order's write landed, the fill's was
        dropped, and a later order forwarded the dropped image and lost the order's notional.
@@ -45,8 +45,9 @@ the earlier loop.
        takes the youngest older entry of the history or bypass, landed or not, and the array only
        when there is none.
      - top tests round_follow (a fill and an order in one window in every arrangement, then orders one
-       to six windows later that need both changes), round_reject_keeps_report; unit tests
-       order_table and exposure (dropped writes); table pipeline model (make model)
+       to six windows later that need both changes), round_reject_keeps_report,
+       pipeline_duplicate_after_two_idle, pipeline_fill_and_new_one_key; unit tests order_table and
+       exposure (dropped writes); table pipeline model (make model)
    * - DR3
      - An order rejected for another reason discarded its token refill, so a later order refilled from
        too old a time and was rejected for rate.
@@ -138,7 +139,7 @@ the earlier loop.
        the new order or an unsolicited cancel, a full position set freed by a cancel ack or by a fill
        that brings the net to 0, each in every arrangement; the last free way wanted by new orders of
        adjacent windows one cycle apart and at drawn phases; a way freed and taken in one round and
-       wanted again in the next window)
+       wanted again in the next window), pipeline_fill_frees_way, pipeline_cancel_frees_way
    * - RL2
      - Full fill of K (1,000 at 110) and, two cycles later in the same window, a buy of 600 on the same
        position and account rejected for credit. The fill's writes were dropped because the order was
@@ -151,7 +152,7 @@ the earlier loop.
      - top test round_reject_keeps_report (the case itself, and the later order rejected for a
        position limit, an unknown order, a duplicate or a zero quantity beside a full or partial fill,
        and an accepted order beside an unknown or malformed report, in every arrangement, with the
-       next orders at and one past the credit limit)
+       next orders at and one past the credit limit), pipeline_full_fill_rejected_new
    * - RL3
      - Fill of 600 of K (1,000 at 100) and a replace of K to 1,100 in the next cycle, with the account
        at 100,000 of 150,000. Measured from the unfilled terms the replace adds 10,000 and is accepted
@@ -163,7 +164,7 @@ the earlier loop.
      - top tests round_fill_replace_credit (the case in every arrangement, replaces at and one past
        the limit after fills at 100 and 90, a replace that adds nothing on an account already over its
        limit, and the quantity form against a position limit), fill_replace_adjacent,
-       same_round_partial_fill
+       same_round_partial_fill, pipeline_fill_replace_long_limit, pipeline_replace_over_credit
    * - RL4
      - The decide stage could not hold seven carry-save rows, a 96-bit compare, reason priority, the
        decision and the select of over a thousand image flops in 2.353 ns (a fill first, then an order
@@ -186,4 +187,4 @@ the earlier loop.
        the position and credit limits, a duplicate and a second replace refused while K stays, the
        ack with 200 live; a partial fill under a replace down and a reject with 0 live after the
        fill, both in every arrangement), same_round_partial_fill_replace,
-       same_round_full_fill_replace
+       same_round_full_fill_replace, pipeline_replace_then_fill

@@ -310,6 +310,7 @@ module erd_tb_top;
   `include "round_reject_keeps_report.svh"
   `include "round_fill_replace_credit.svh"
   `include "round_fill_pending_replace.svh"
+  `include "pipeline_cases.svh"
   `include "round_select.svh"
 
   // WATCHDOG

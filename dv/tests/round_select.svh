@@ -1,12 +1,22 @@
 // ROUND TEST SELECTION
-localparam string ROUND_TESTS[7] = '{
+localparam string ROUND_TESTS[17] = '{
     "back_to_back",
     "fill_replace_adjacent",
     "round_follow",
     "round_set_way",
     "round_reject_keeps_report",
     "round_fill_replace_credit",
-    "round_fill_pending_replace"
+    "round_fill_pending_replace",
+    "pipeline_duplicate_after_one_idle",
+    "pipeline_duplicate_after_two_idle",
+    "pipeline_history_depth",
+    "pipeline_fill_and_new_one_key",
+    "pipeline_fill_frees_way",
+    "pipeline_cancel_frees_way",
+    "pipeline_full_fill_rejected_new",
+    "pipeline_fill_replace_long_limit",
+    "pipeline_replace_over_credit",
+    "pipeline_replace_then_fill"
 };
 
 function automatic bit round_test_known(string name);
@@ -34,6 +44,16 @@ task automatic run_round_test();
     "round_reject_keeps_report": test_round_reject_keeps_report();
     "round_fill_replace_credit": test_round_fill_replace_credit();
     "round_fill_pending_replace": test_round_fill_pending_replace();
+    "pipeline_duplicate_after_one_idle": test_pipeline_duplicate_after_one_idle();
+    "pipeline_duplicate_after_two_idle": test_pipeline_duplicate_after_two_idle();
+    "pipeline_history_depth": test_pipeline_history_depth();
+    "pipeline_fill_and_new_one_key": test_pipeline_fill_and_new_one_key();
+    "pipeline_fill_frees_way": test_pipeline_fill_frees_way();
+    "pipeline_cancel_frees_way": test_pipeline_cancel_frees_way();
+    "pipeline_full_fill_rejected_new": test_pipeline_full_fill_rejected_new();
+    "pipeline_fill_replace_long_limit": test_pipeline_fill_replace_long_limit();
+    "pipeline_replace_over_credit": test_pipeline_replace_over_credit();
+    "pipeline_replace_then_fill": test_pipeline_replace_then_fill();
     default: ;
   endcase
 endtask
