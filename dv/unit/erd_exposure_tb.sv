@@ -507,21 +507,15 @@ module erd_exposure_tb;
       result.reservation.notional_before = NOTIONAL_WIDTH'(notional_before);
       result.reservation.notional_base = NOTIONAL_WIDTH'(notional_after);
       result.reservation.notional_increase = notional_after > notional_before;
-      if (same_entry && result.matched) begin
-        // Befores are the report's, and a fill's release is carried into a replace's after. A
-        // cancel keeps its afters equal to its befores, as the port description gives it, and
-        // the report's own change stands beside it.
+      if (same_entry && result.matched && is_replace) begin
+        // Befores are the report's, and a fill's release is carried into the replace's after.
         result.reservation.quantity_before = report_reservation.quantity_before;
         result.reservation.notional_before = report_reservation.notional_before;
-        if (is_cancel) begin
-          result.reservation.quantity_after = report_reservation.quantity_before;
-          result.reservation.notional_base  = report_reservation.notional_before;
-        end else if (report_reservation.notional_release) begin
+        if (report_reservation.notional_release) begin
           result.reservation.notional_release = 1'b1;
           result.reservation.notional_floored = 1'b1;
           result.reservation.notional_base = report_reservation.notional_base;
-          result.reservation.notional_floor = is_replace ? NOTIONAL_WIDTH'(notional) :
-              report_reservation.notional_floor;
+          result.reservation.notional_floor = NOTIONAL_WIDTH'(notional);
           result.reservation.notional_increase = 1'b0;
         end
       end
@@ -829,9 +823,12 @@ module erd_exposure_tb;
         if (order.present) begin
           bit [ORDER_KEY_WIDTH-1:0] order_key = {order.session[SESSION_INDEX_WIDTH-1:0], order.id};
           bit [ORDER_KEY_WIDTH-1:0] report_key = {lane.session[SESSION_INDEX_WIDTH-1:0], lane.id};
+          // Raised for a replace of the entry the report hit. The unit must ignore it for a
+          // cancel, which moves no reservation, so it is raised there at random.
           window.same_entry = report_result.hit && order.order_type != ORDER_NEW &&
               order_key == report_key && order.account == lane.account &&
-              order.instrument == lane.instrument && expected_state.orders.exists(order_key);
+              order.instrument == lane.instrument && expected_state.orders.exists(order_key) &&
+              (order.order_type == ORDER_REPLACE || $urandom_range(1) == 0);
           order_result = order_step(
               expected_state,
               order,
