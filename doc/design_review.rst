@@ -139,7 +139,8 @@ the earlier loop.
        the new order or an unsolicited cancel, a full position set freed by a cancel ack or by a fill
        that brings the net to 0, each in every arrangement; the last free way wanted by new orders of
        adjacent windows one cycle apart and at drawn phases; a way freed and taken in one round and
-       wanted again in the next window), pipeline_fill_frees_way, pipeline_cancel_frees_way
+       wanted again in the next window), pipeline_fill_frees_way, pipeline_cancel_frees_way; unit
+       test exposure (a way of a full position set freed by the report of the round)
    * - RL2
      - Full fill of K (1,000 at 110) and, two cycles later in the same window, a buy of 600 on the same
        position and account rejected for credit. The fill's writes were dropped because the order was
@@ -152,7 +153,8 @@ the earlier loop.
      - top test round_reject_keeps_report (the case itself, and the later order rejected for a
        position limit, an unknown order, a duplicate or a zero quantity beside a full or partial fill,
        and an accepted order beside an unknown or malformed report, in every arrangement, with the
-       next orders at and one past the credit limit), pipeline_full_fill_rejected_new
+       next orders at and one past the credit limit), pipeline_full_fill_rejected_new; unit test
+       exposure (a full fill beside a rejected order)
    * - RL3
      - Fill of 600 of K (1,000 at 100) and a replace of K to 1,100 in the next cycle, with the account
        at 100,000 of 150,000. Measured from the unfilled terms the replace adds 10,000 and is accepted
@@ -160,11 +162,13 @@ the earlier loop.
        carry-propagate steps in the decide stage.
      - high
      - The replace's change is max(-fU, N_new - N), checked as two carry-save sums in parallel. The
-       quantity change is formed the same way.
+       quantity change is formed the same way. Each check applies only when the change against the
+       filled entry is positive, which the table pipeline model showed to be needed.
      - top tests round_fill_replace_credit (the case in every arrangement, replaces at and one past
        the limit after fills at 100 and 90, a replace that adds nothing on an account already over its
        limit, and the quantity form against a position limit), fill_replace_adjacent,
-       same_round_partial_fill, pipeline_fill_replace_long_limit, pipeline_replace_over_credit
+       same_round_partial_fill, pipeline_fill_replace_long_limit, pipeline_replace_over_credit;
+       unit test exposure (fill and replace of one order in one round, in both orders)
    * - RL4
      - The decide stage could not hold seven carry-save rows, a 96-bit compare, reason priority, the
        decision and the select of over a thousand image flops in 2.353 ns (a fill first, then an order
@@ -187,4 +191,5 @@ the earlier loop.
        the position and credit limits, a duplicate and a second replace refused while K stays, the
        ack with 200 live; a partial fill under a replace down and a reject with 0 live after the
        fill, both in every arrangement), same_round_partial_fill_replace,
-       same_round_full_fill_replace, pipeline_replace_then_fill
+       same_round_full_fill_replace, pipeline_replace_then_fill; unit test exposure (fills under
+       a pending replace up and down)
