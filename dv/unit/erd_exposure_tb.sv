@@ -431,7 +431,7 @@ module erd_exposure_tb;
 
     // ORDER STEP
     // Evaluates the order on `state`, the state just before it, and applies it when accepted. The
-    // reservation and flags follow the unit's port description, the decision the specification.
+    // reservation is what the order table hands the unit, and the decision is the gate's.
     typedef struct {
       bit well_formed;
       bit matched;
