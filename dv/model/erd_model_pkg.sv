@@ -19,7 +19,6 @@ package erd_model_pkg;
   localparam int unsigned TABLE_ROW_BITS = 24;
   localparam int unsigned SESSION_KEY_BITS = SESSION_INDEX_WIDTH + COID_WIDTH;
   localparam int unsigned POSITION_KEY_BITS = ACCOUNT_FIELD_WIDTH + INSTRUMENT_FIELD_WIDTH;
-  localparam int unsigned REQUESTED_FIRST_BIT = 339;  // requested leaves and N, to the top
 
   // TIMING OF THE GATE
   localparam longint unsigned WINDOW_CYCLES = 4;
@@ -1611,9 +1610,9 @@ package erd_model_pkg;
       case (fields.report_type)
         REPORT_ACK, REPORT_REJECT: begin
           if (fields.request == ORDER_REPLACE) begin
-            // The requested terms are left in the row, unused once the replace is answered.
             set_live_terms(entry, fields.price, fields.quantity, multiplier);
             entry.replace_pending = 1'b0;
+            entry.requested = '0;
             close = fields.quantity == '0;
           end else if (fields.request == ORDER_NEW) begin
             if (fields.report_type == REPORT_ACK) entry.acknowledged = 1'b1;
@@ -2107,15 +2106,6 @@ package erd_model_pkg;
         st.table_data[i] = image[32*i+:32];
         st.table_data_exact[i] = exact;
       end
-      if (table_id == TABLE_OPEN_ORDER && open_terms_unknown(st, slot)) begin
-        for (int unsigned i = REQUESTED_FIRST_BIT / 32; i < TABLE_DATA_WORDS; i++)
-        st.table_data_exact[i] = 1'b0;
-      end
-    endfunction
-
-    // What requested leaves and N hold once no replace is pending is not specified.
-    protected function bit open_terms_unknown(erd_model_state state, int unsigned slot);
-      return state.orders.exists(slot) && !state.orders[slot].replace_pending;
     endfunction
 
     protected function bit table_write(longint unsigned cycle, int unsigned table_id,
@@ -2193,8 +2183,7 @@ package erd_model_pkg;
       read_settled = 1'b0;
     endfunction
 
-    // Bits outside `care` are open: all but valid of a freed row, and the requested terms of an
-    // entry with no replace pending.
+    // Bits outside `care` are open: all but valid of a freed row.
     protected function row_image_t state_image(erd_model_state state, int unsigned table_id,
                                                int unsigned row, int unsigned way,
                                                output row_image_t care);
@@ -2214,8 +2203,6 @@ package erd_model_pkg;
         image[ACCOUNT_STATE_BITS-1:0] = state.account_state[row];
       end
       if (!known) care = row_image_t'(1);
-      if (table_id == TABLE_OPEN_ORDER && open_terms_unknown(state, slot))
-        care &= row_mask(REQUESTED_FIRST_BIT);
       return image & care;
     endfunction
 
