@@ -1,8 +1,6 @@
 rtl/erd_pkg.sv
 rtl/erd_phase_ring.sv
 rtl/erd_sram_sp.sv
-rtl/erd_phase_ring.sv
-rtl/erd_row_sum.sv
 rtl/erd_prefix_add.sv
 rtl/erd_dadda_tree.sv
 rtl/erd_row_sum.sv
