@@ -194,8 +194,61 @@ module erd_exposure
   end
 
   // ROUND OF THE LOOP, L1 to L3
+  // The round's event decode is taken from the lane records at the end of W+3, so no compare of
+  // lane fields sits in front of the select trees of the sums. The flags match the W+4 records in
+  // every cycle, because both move only at the window end.
+  typedef struct packed {
+    logic report_first;
+    logic order_new;
+    logic order_replace;
+    logic writes_bucket;
+    logic report_event;
+    logic fill;
+    logic report_account_write;
+    logic report_position_write;
+    logic same_account;
+    logic same_position;
+    logic same_position_set;
+  } round_flags_t;
+
+  function automatic round_flags_t decode_round(lane_t order, lane_t report,
+                                                logic [LANES-1:0][ACCOUNT_INDEX_WIDTH-1:0] index,
+                                                logic [LANES-1:0][POSITION_SET_WIDTH-1:0] set);
+    round_flags_t flags;
+    logic order_present;
+    flags.report_first =
+        report_goes_first(order.kind, order.arrival_phase, report.kind, report.arrival_phase);
+    order_present = order.kind == EVENT_ORDER;
+    flags.order_new = order_present && order.event_type == ORDER_NEW;
+    flags.order_replace = order_present && order.event_type == ORDER_REPLACE;
+    // Every well-formed order of an account in range refills and stamps its bucket.
+    flags.writes_bucket = order_present && !order.framing_error && !order.bad_field
+        && order.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
+    flags.report_event = keyed_event(report) && report.kind == EVENT_REPORT;
+    flags.fill = flags.report_event && (report.event_type == REPORT_PARTIAL_FILL
+        || report.event_type == REPORT_FULL_FILL);
+    flags.report_account_write = account_access(report) && report.access.write;
+    flags.report_position_write = position_access(report) && report.access.write;
+    flags.same_account = reads_account(order) && reads_account(report) &&
+        index[LANE_ORDER] == index[LANE_REPORT];
+    flags.same_position = order_present && flags.report_event
+        && order.account == report.account && order.instrument == report.instrument;
+    flags.same_position_set = set[LANE_ORDER] == set[LANE_REPORT];
+    return flags;
+  endfunction
+
+  round_flags_t round_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_q <= decode_round(LANE_IDLE, LANE_IDLE, '0, '0);
+    end else if (phase[3]) begin
+      round_q <= decode_round(ingress_all_order_w3, ingress_all_report_w3, account_index_w3,
+                              position_set_w3);
+    end
+  end
+
   logic report_first;
-  logic order_present;
   logic order_new;
   logic order_replace;
   logic order_moves;
@@ -208,40 +261,18 @@ module erd_exposure
   logic same_position;
   logic same_position_set;
 
-  assign report_first = report_goes_first(
-      ingress_all_order_w4.kind,
-      ingress_all_order_w4.arrival_phase,
-      ingress_all_report_w4.kind,
-      ingress_all_report_w4.arrival_phase
-  );
-  assign order_present = ingress_all_order_w4.kind == EVENT_ORDER;
-  assign order_new = order_present && ingress_all_order_w4.event_type == ORDER_NEW;
-  assign order_replace = order_present && ingress_all_order_w4.event_type == ORDER_REPLACE;
+  assign report_first = round_q.report_first;
+  assign order_new = round_q.order_new;
+  assign order_replace = round_q.order_replace;
   assign order_moves = order_new || order_replace;
-  // Every well-formed order of an account in range refills and stamps its bucket.
-  assign writes_bucket = order_present && !ingress_all_order_w4.framing_error
-      && !ingress_all_order_w4.bad_field
-      && ingress_all_order_w4.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
-  assign report_event = keyed_event(
-      ingress_all_report_w4
-  ) && ingress_all_report_w4.kind == EVENT_REPORT;
-  assign fill = report_event && (ingress_all_report_w4.event_type == REPORT_PARTIAL_FILL
-      || ingress_all_report_w4.event_type == REPORT_FULL_FILL);
-  assign report_account_write = account_access(
-      ingress_all_report_w4
-  ) && ingress_all_report_w4.access.write;
-  assign report_position_write = position_access(
-      ingress_all_report_w4
-  ) && ingress_all_report_w4.access.write;
-  assign same_account = reads_account(
-      ingress_all_order_w4
-  ) && reads_account(
-      ingress_all_report_w4
-  ) && account_index_w4[LANE_ORDER] == account_index_w4[LANE_REPORT];
-  assign same_position = order_present && report_event
-      && ingress_all_order_w4.account == ingress_all_report_w4.account
-      && ingress_all_order_w4.instrument == ingress_all_report_w4.instrument;
-  assign same_position_set = position_set_w4[LANE_ORDER] == position_set_w4[LANE_REPORT];
+  assign writes_bucket = round_q.writes_bucket;
+  assign report_event = round_q.report_event;
+  assign fill = round_q.fill;
+  assign report_account_write = round_q.report_account_write;
+  assign report_position_write = round_q.report_position_write;
+  assign same_account = round_q.same_account;
+  assign same_position = round_q.same_position;
+  assign same_position_set = round_q.same_position_set;
 
   // Only a replace takes over the starting point of a report on its entry. A cancel moves no
   // reservation, so the report's change stays in the order's images.
