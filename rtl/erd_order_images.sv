@@ -118,6 +118,7 @@ module erd_order_images
       result.requested.leaves = order_lane.quantity;
       result.requested.open_notional = order_products.notional;
     end
+    if (!result.replace_pending) result.requested = '0;
     if (flags.close) result = '0;
     return result;
   endfunction

@@ -16,19 +16,26 @@ TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1n
 
 .PHONY: all
 
-# A run passes only with its pass line and exit status 0. Lines marked known are reported and
-# counted apart, and do not fail the target. A failed build fails every run.
+# Runs are spread over JOBS processes and reported in list order. A run passes only with its pass
+# line and exit status 0. Lines marked known are reported and counted apart, and do not fail the
+# target. A failed build fails every run.
 all:
 	@mkdir -p $(TB_DIR)
 	@if $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then built=1; \
 	else built=0; echo "FAIL build (see $(TB_DIR)/build.log)"; fi; \
+	rm -f $(TB_DIR)/*.status; \
+	if [ $$built -eq 1 ]; then \
+	  grep -v '^[[:space:]]*\(#\|$$\)' $(TEST_LIST) | awk '{print $$1, $$2}' | \
+	  xargs -P $(JOBS) -n 2 sh -c '$(TB_BIN) +TEST=$$0 $(RUN_ARGS) +verilator+seed+$$1 \
+	    > $(TB_DIR)/$$0.$$1.log 2>&1; echo $$? > $(TB_DIR)/$$0.$$1.status'; \
+	fi; \
 	pass=0; fail=0; known=0; \
 	while read -r name seed mark rest; do \
 	  case "$$name" in ''|'#'*) continue ;; esac; \
 	  log=$(TB_DIR)/$$name.$$seed.log; \
 	  ok=0; \
-	  if [ $$built -eq 1 ] && $(TB_BIN) +TEST=$$name $(RUN_ARGS) +verilator+seed+$$seed \
-	       > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log; then ok=1; fi; \
+	  if [ $$built -eq 1 ] && [ "$$(cat $(TB_DIR)/$$name.$$seed.status 2>/dev/null)" = 0 ] && \
+	     grep -q "^TEST $$name PASSED" $$log; then ok=1; fi; \
 	  if [ $$ok -eq 1 ]; then \
 	    pass=$$((pass+1)); echo "PASS $$name $$seed"; \
 	    [ "$$mark" = known ] && echo "NOTE $$name $$seed is marked known but passes"; \
