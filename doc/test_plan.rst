@@ -82,6 +82,13 @@ Tests
        once the walk has passed set 8
    * - random_full
      - Long random run with every traffic type, commits and kills on fixed seeds
+   * - max_age_readback
+     - REF_MAX_AGE written and read back with walking ones and zeros, random values and strobes, the
+       high word alone and across a COMMIT
+   * - ref_read_traffic
+     - Every reference price row read six times through the table window while an order arrives in
+       every window, with collars of three ticks, orders on both sides of them and feed beats on
+       half of the instruments
 
 Requirements and coverage
 -------------------------
@@ -122,7 +129,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - cover_report_framing, cover_report_bad_field
    * - S5
      - Reference price: an order sees updates of earlier cycles only, clear flag, ignored beats
-     - static_checks, latency_random, random_full
+     - static_checks, latency_random, random_full, ref_read_traffic
      - cover_reference_with_order, cover_reference_before_order, cover_reference_clear,
        cover_reference_ignored, cover_reason_ref_missing, cover_reason_ref_stale
    * - S6
@@ -190,7 +197,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_kill_cleared_during_walk, cover_walker_visit_with_order, cover_audit_gate_cancel
    * - S16
      - Registers and counters, refused commands with SLVERR
-     - smoke (final checks), commit
+     - smoke (final checks), commit, max_age_readback
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary, drain, staging bank of 64 rows, reads through the banks,

@@ -16,16 +16,20 @@ stream() {
 first_test() {
   case $(basename "$1" .sv) in
     erd_fifo | erd_sram_sp | erd_sync | erd_reset_sync) echo wrappers ;;
-    erd_booth_* | erd_dadda_tree | erd_prefix_add) echo booth ;;
-    erd_order_table | erd_order_apply | erd_report_proc | erd_fwd_history) echo order_table ;;
-    erd_exposure | erd_exposure_* | erd_bucket_update | erd_position_* | erd_account_state | erd_credit_check)
+    erd_booth_* | erd_dadda_tree | erd_prefix_add | erd_product_chain) echo booth ;;
+    erd_order_table | erd_order_apply | erd_order_reduce | erd_order_resolve | erd_order_images | \
+      erd_report_proc | erd_fwd_history)
+      echo order_table
+      ;;
+    erd_exposure | erd_exposure_* | erd_bucket_update | erd_position_* | erd_account_state | \
+      erd_credit_check | erd_row_sum)
       echo exposure
       ;;
     erd_regs | erd_axil_slave | erd_staging_bank | erd_ref_tables) echo commit ;;
     erd_ref_price | erd_notional_mul | erd_static_checks | erd_check_eval) echo static_checks ;;
-    erd_token_buckets) echo buckets ;;
+    erd_token_buckets | erd_refill_mul) echo buckets ;;
     erd_kill_walker | erd_rate_kill) echo kill ;;
-    erd_audit) echo audit_stall ;;
+    erd_audit | erd_audit_counters) echo audit_stall ;;
     erd_verdict_wheel | erd_egress_skid) echo skid_backpressure ;;
     *) echo random_full ;;
   esac

@@ -14,6 +14,19 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 failing='^TEST .* FAILED|ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog'
 
+# COMPILER CACHE
+# Verilator writes one C++ file per piece of the model (--output-groups 0), so a one-line fault
+# recompiles only the pieces it touches and ccache serves the rest from the unmutated build. Paths
+# are taken relative to each build folder so that the copies share their entries.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+else
+  echo "note: ccache not found, every row compiles in full"
+fi
+
 rows() {
   grep -P '^m[0-9]+\t' "$table"
 }
@@ -48,11 +61,13 @@ build() {
   if [ "$suite" = unit ]; then
     list=dv/unit/$test.f
     top=$(grep -o 'erd_[a-z_]*_tb' "$dir/$list" | tail -1)
-    (cd "$dir" && timeout "$BUILD_LIMIT" $VERILATOR_SIM +define+ERD_SIZE_SMALL -Mdir obj -f "$list" \
-      --top-module "$top" -o simulator) > "$dir/build.log" 2>&1 || status=$?
+    (cd "$dir" && CCACHE_BASEDIR=$dir timeout "$BUILD_LIMIT" $VERILATOR_SIM +define+ERD_SIZE_SMALL \
+      --output-groups 0 -Mdir obj -f "$list" --top-module "$top" -o simulator) > "$dir/build.log" 2>&1 \
+      || status=$?
   else
     mkdir -p "$dir/obj/tb"
-    (cd "$dir" && eval "timeout $BUILD_LIMIT $TB_BUILD") > "$dir/build.log" 2>&1 || status=$?
+    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD} --output-groups 0") \
+      > "$dir/build.log" 2>&1 || status=$?
     [ "$status" -ne 0 ] || mv "$dir/obj/tb/Verd_tb_top" "$dir/obj/simulator"
   fi
   if [ "$status" -eq 124 ]; then
@@ -106,8 +121,8 @@ run_all() {
 
 # JOBS
 # The unmutated tests, so that a failing test is never read as a kill. Unit suites build one each
-# and the top-level tests share one build.
-baseline() {
+# and the top-level tests share one build, which is made before any row to fill the compiler cache.
+baseline_build() {
   local suite=$1 dir result test
   shift
   if [ "$suite" = top ]; then
@@ -122,15 +137,22 @@ baseline() {
   for test in "$@"; do
     printf '%s\n' "$result" > "$out/baseline/$suite.$test"
   done
-  case $result in
-    passed*)
-      printf '%s\n' "$@" | xargs -P "$SIM_JOBS" -I {} "$0" --baseline-run "$dir" "$suite" {}
-      ;;
-  esac
+}
+
+baseline() {
+  local suite=$1 dir
+  baseline_build "$@"
+  shift
+  dir=$out/build-unit-$1
+  if [ "$(cut -f 1 "$out/baseline/$suite.$1")" = passed ]; then
+    printf '%s\n' "$@" | xargs -P "$SIM_JOBS" -I {} "$0" --baseline-run "$dir" "$suite" {}
+  fi
   rm -rf "$dir/obj"
 }
 
+# A top-level test runs only if the shared build passed.
 baseline_run() {
+  [ "$(cut -f 1 "$out/baseline/$2.$3")" = passed ] || return 0
   run_all "$1" "$2" "$3" > "$out/baseline/$2.$3"
 }
 
@@ -210,7 +232,8 @@ mkdir -p "$out/source"
 cp -r rtl dv "$out/source/"
 
 # BASELINES AND ROWS
-# One pool, longest builds first. A row does not wait for its baseline, which is checked below.
+# The shared top-level build takes every job, then one pool runs the rest, longest builds first. A
+# row does not wait for its baseline, which is checked below.
 mapfile -t tests < <(for id in "${ids[@]}"; do grep -P "^$id\t" "$table" | cut -f 8; done | sort -u)
 top_tests=()
 unit_tests=()
@@ -220,8 +243,22 @@ for test in "${tests[@]}"; do
     unit) unit_tests+=("$test") ;;
   esac
 done
+if [ ${#top_tests[@]} -gt 0 ]; then
+  TB_BUILD_WIDE=$(SIM_JOBS=$JOBS make_value -f dv/tests/tests.mk VALUE='$(TB_BUILD)')
+  TB_BUILD_WIDE=$TB_BUILD_WIDE baseline_build top "${top_tests[@]}"
+
+  # A cold cache takes the two precompiled headers of the first build as one, so every later build
+  # would miss on them. A second compile of the same tree settles the cache before the rows start.
+  if [ -n "${OBJCACHE:-}" ] && [ -x "$out/build-top/obj/simulator" ]; then
+    (cd "$out/build-top" && rm -f obj/tb/*.o obj/tb/*.gch obj/tb/*.a \
+      && eval "CCACHE_BASEDIR=$out/build-top $TB_BUILD_WIDE --output-groups 0 --no-verilate") \
+      > "$out/build-top/cache.log" 2>&1 || echo "note: second baseline compile failed, see $out/build-top/cache.log"
+  fi
+fi
 {
-  [ ${#top_tests[@]} -eq 0 ] || echo "--baseline top ${top_tests[*]}"
+  for test in "${top_tests[@]}"; do
+    echo "--baseline-run $out/build-top top $test"
+  done
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f 8)
     [ "$(suite "$out/source" "$test")" != top ] || echo "--mutant $id"
@@ -234,6 +271,7 @@ done
     [ "$(suite "$out/source" "$test")" = top ] || echo "--mutant $id"
   done
 } | xargs -P "$parallel" -L 1 "$0"
+rm -rf "$out/build-top/obj"
 
 # SUMMARY
 waived=$(grep -c -P '^m[0-9]+\t' "$waivers" || true)

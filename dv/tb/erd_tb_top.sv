@@ -299,6 +299,8 @@ module erd_tb_top;
   `include "random_full.svh"
   `include "axil_strobes.svh"
   `include "replace_down.svh"
+  `include "max_age_readback.svh"
+  `include "ref_read_traffic.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -323,7 +325,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[22] = '{
+  localparam string test_names[24] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -345,7 +347,9 @@ module erd_tb_top;
       "commit",
       "audit_stall",
       "random_full",
-      "axil_strobes"
+      "axil_strobes",
+      "max_age_readback",
+      "ref_read_traffic"
   };
 
   // TEST SELECTION
@@ -521,6 +525,20 @@ module erd_tb_top;
     if (selected("axil_strobes")) begin
       #0;
       test_axil_strobes();
+      finish_test();
+    end
+
+  initial
+    if (selected("max_age_readback")) begin
+      #0;
+      test_max_age_readback();
+      finish_test();
+    end
+
+  initial
+    if (selected("ref_read_traffic")) begin
+      #0;
+      test_ref_read_traffic();
       finish_test();
     end
 
