@@ -5,14 +5,14 @@ repo=$PWD
 
 BUILD=${BUILD:-build}
 JOBS=${JOBS:-$(nproc)}
-SIM_JOBS=${SIM_JOBS:-2}
+SIM_JOBS=${SIM_JOBS:-1}  # compile jobs of one row, since a cached row build is mostly Verilator itself
 BUILD_LIMIT=${BUILD_LIMIT:-1200}  # seconds
 RUN_LIMIT=${RUN_LIMIT:-300}  # seconds
 mkdir -p "$BUILD/mutants"
 out=$(cd "$BUILD/mutants" && pwd)
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-failing='^TEST .* FAILED|ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog'
+failing='^TEST .* FAILED|^FAIL |ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog| [1-9][0-9]* failed$'
 
 # COMPILER CACHE
 # Verilator writes one C++ file per piece of the model (--output-groups 0), so a one-line fault
@@ -232,8 +232,9 @@ mkdir -p "$out/source"
 cp -r rtl dv "$out/source/"
 
 # BASELINES AND ROWS
-# The shared top-level build takes every job, then one pool runs the rest, longest builds first. A
-# row does not wait for its baseline, which is checked below.
+# The shared top-level build takes every job, then one pool runs the rest, longest builds first so
+# that the unit rows find their baseline in the cache. A row does not wait for its baseline, which
+# is checked below.
 mapfile -t tests < <(for id in "${ids[@]}"; do grep -P "^$id\t" "$table" | cut -f 8; done | sort -u)
 top_tests=()
 unit_tests=()
@@ -256,15 +257,15 @@ if [ ${#top_tests[@]} -gt 0 ]; then
   fi
 fi
 {
+  for test in "${unit_tests[@]}"; do
+    echo "--baseline unit $test"
+  done
   for test in "${top_tests[@]}"; do
     echo "--baseline-run $out/build-top top $test"
   done
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f 8)
     [ "$(suite "$out/source" "$test")" != top ] || echo "--mutant $id"
-  done
-  for test in "${unit_tests[@]}"; do
-    echo "--baseline unit $test"
   done
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f 8)
