@@ -38,7 +38,7 @@ module erd_order_apply
     output logic visit_mark_accept,
     output logic [WAY_WIDTH-1:0] visit_way_accept,
     output logic visit_second_accept,  // the accept outcome marks the second way
-    output logic visit_insert_accept,  // the accept outcome marks the new entry
+    output logic visit_order_accept,  // and marks it on the order's image
     output logic access_order_accept,  // the accept outcome reads the order's image
     output logic same_entry,
     output reservation_t order_reservation,
@@ -112,6 +112,7 @@ module erd_order_apply
   // killed scope is markable itself when it lands below the first choice.
   logic cancels_choice;
   logic inserts_below;
+  logic visit_insert_accept;
 
   assign cancels_choice = order_ahead && order_cancel && report_hit && report_way == first_target;
   assign inserts_below = order_ahead && order_new && order_killed
@@ -123,6 +124,9 @@ module erd_order_apply
                            : visit_insert_accept || visit_mark_reject;
   assign visit_way_accept = visit_second_accept ? report_second_way
                           : visit_insert_accept ? first_target : report_way;
+  // A replace keeps its entry markable, so a visit may mark the way the order just changed.
+  assign visit_order_accept = visit_event && order_ahead && !cancels_choice
+      && visit_way_accept == first_target;
   assign access_order_accept = order_ahead && access_event
       && report_lane.access.way == first_target;
 
@@ -159,6 +163,14 @@ module erd_order_apply
       || (report_lane.event_type == REPORT_REJECT && report_lane.request == ORDER_NEW);
 
   // ORDER RESERVATION
+  // A register write first on the order's way replaces the entry the order names. The gate takes
+  // such writes only while it rejects every order, so this keeps the figures exact and nothing
+  // more.
+  logic written_first;
+  // verilator lint_off UNUSEDSIGNAL
+  order_entry_t named_entry;  // live terms and side
+  // verilator lint_on UNUSEDSIGNAL
+  logic named_match;
   logic [QUANTITY_WIDTH-1:0] live_leaves;
   logic [NOTIONAL_WIDTH-1:0] live_notional;
   logic [QUANTITY_WIDTH-1:0] quantity;
@@ -169,9 +181,14 @@ module erd_order_apply
   assign quantity = order_lane.quantity;
   assign notional = order_products.notional;
 
+  assign written_first = report_ahead && access_write && (!order_hit || order_way == report_way);
+  assign named_entry = written_first ? write_row : order_entry;
+  assign named_match = written_first ? write_row_match && write_row_place
+                                     : order_hit && order_bits.place[order_way];
+
   always_comb begin
-    live_leaves   = order_entry.live.leaves;
-    live_notional = order_entry.live.open_notional;
+    live_leaves   = named_entry.live.leaves;
+    live_notional = named_entry.live.open_notional;
     if (same_entry && carries_terms) begin
       live_leaves   = report_lane.quantity;
       live_notional = report_products.live_notional;
@@ -201,8 +218,8 @@ module erd_order_apply
       order_reservation.quantity_increase = 1'b1;
       order_reservation.notional_base = notional;
       order_reservation.notional_increase = 1'b1;
-    end else if (order_named && order_hit && order_bits.place[order_way]) begin
-      order_reservation.sell = order_entry.side;
+    end else if (order_named && named_match) begin
+      order_reservation.sell = named_entry.side;
       order_reservation.applies = !(same_way && report_closes);
       if (order_replace) begin
         order_reservation.quantity_before = live_leaves;

@@ -31,7 +31,7 @@ module erd_order_images
     input logic                         visit_mark_accept,
     input logic         [WAY_WIDTH-1:0] visit_way_accept,
     input logic                         visit_second_accept,
-    input logic                         visit_insert_accept,
+    input logic                         visit_order_accept,
     input logic                         access_order_accept,
     input order_entry_t                 write_row,
 
@@ -186,7 +186,8 @@ module erd_order_images
     end else if (visit_event) begin
       report_image_entry[REJECT] = marked(report_entry);
       report_image_entry[ACCEPT] = marked(visit_second_accept ? report_second_entry :
-                                          visit_insert_accept ? inserted : report_entry);
+                                          visit_order_accept ? order_image_for_report :
+                                          report_entry);
       report_image_way[REJECT] = report_way;
       report_image_way[ACCEPT] = visit_way_accept;
       report_image_writes = {visit_mark_accept, visit_mark_reject};

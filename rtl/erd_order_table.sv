@@ -414,7 +414,7 @@ module erd_order_table
   logic visit_mark_accept;
   logic [WAY_WIDTH-1:0] visit_way_accept;
   logic visit_second_accept;
-  logic visit_insert_accept;
+  logic visit_order_accept;
   logic access_order_accept;
   logic same_entry;
   reservation_t order_reservation;
@@ -453,7 +453,7 @@ module erd_order_table
       .visit_mark_accept  (visit_mark_accept),
       .visit_way_accept   (visit_way_accept),
       .visit_second_accept(visit_second_accept),
-      .visit_insert_accept(visit_insert_accept),
+      .visit_order_accept (visit_order_accept),
       .access_order_accept(access_order_accept),
       .same_entry         (same_entry),
       .order_reservation  (order_reservation),
@@ -562,7 +562,7 @@ module erd_order_table
       .visit_mark_accept   (visit_mark_accept),
       .visit_way_accept    (visit_way_accept),
       .visit_second_accept (visit_second_accept),
-      .visit_insert_accept (visit_insert_accept),
+      .visit_order_accept  (visit_order_accept),
       .access_order_accept (access_order_accept),
       .write_row           (write_row),
       .report_flags        ({report_flags_accept, report_flags_reject}),

@@ -576,10 +576,37 @@ module erd_order_table_tb;
     return released[NOTIONAL_WIDTH-1:0];
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic string describe(input plan_t plan);
+    return $sformatf(
+        "order kind %0d type %0d phase %0d key %0d/%h acct %0d q %0d | report kind %0d type %0d req %0d phase %0d key %0d/%h acct %0d q %0d set %0d way %0d",
+        plan.order.kind,
+        plan.order.event_type,
+        plan.order.arrival_phase,
+        plan.order.session,
+        plan.order.client_order_id,
+        plan.order.account,
+        plan.order.quantity,
+        plan.report.kind,
+        plan.report.event_type,
+        plan.report.request,
+        plan.report.arrival_phase,
+        plan.report.session,
+        plan.report.client_order_id,
+        plan.report.account,
+        plan.report.quantity,
+        plan.report.access.row,
+        plan.report.access.way
+    );
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   task automatic check_stages();
+    int failed_before;
     expect_t expected;
     reservation_t report_change;
     if (!rst_n || regs_all_init_active_q) return;
+    failed_before = failed;
 
     // L2: reservations and the release product
     if (phase_q == 2'd2) begin
@@ -615,8 +642,11 @@ module erd_order_table_tb;
               "report applies %0d, expected %0d", report_change.applies, expected.report_hit));
         if (expected.report_hit) begin
           check(report_change.sell == expected.report_sell, "report side");
-          check(report_change.quantity_before == expected.report_quantity_before,
-                "report quantity before");
+          check(report_change.quantity_before == expected.report_quantity_before, $sformatf(
+                "report quantity before %0d, expected %0d",
+                report_change.quantity_before,
+                expected.report_quantity_before
+                ));
           check(report_change.quantity_after == expected.report_quantity_after, $sformatf(
                 "report quantity after %0d, expected %0d",
                 report_change.quantity_after,
@@ -636,6 +666,7 @@ module erd_order_table_tb;
     end
 
     // L3: order flags
+    if (failed != failed_before && failed < 40) $display("  in %s", describe(plan_w[4]));
     if (phase_q == 2'd3 && plan_w[4].order.kind == EVENT_ORDER) begin
       expected = plan_w[4].expected;
       check(otable_eval_flags_l3 == expected.flags, $sformatf(
@@ -679,6 +710,7 @@ module erd_order_table_tb;
       if (plan_w[5].order.kind != EVENT_NONE || plan_w[5].report.kind != EVENT_NONE) begin
         windows_checked++;
       end
+      if (failed != failed_before && failed < 40) $display("  in %s", describe(plan_w[5]));
     end
   endtask
 
@@ -910,6 +942,55 @@ module erd_order_table_tb;
     drain();
   endtask
 
+  // SAME-ROUND CASES
+  // Every report type and request against a new order, a replace and a cancel of one open order,
+  // with the report first, the order first and both in one cycle. Each case starts from its own
+  // fresh entry, acknowledged, with a pending replace for half of them, and closes it at the end.
+  // The sets used are odd, apart from the random traffic's.
+  task automatic same_round_cases();
+    localparam logic [PHASE_WIDTH-1:0] ORDER_PHASE[3] = '{2'd1, 2'd0, 2'd2};
+    localparam logic [PHASE_WIDTH-1:0] REPORT_PHASE[3] = '{2'd0, 2'd1, 2'd2};
+    int session = 16;
+    for (int report_type = 0; report_type < REPORT_TYPES; report_type++) begin
+      for (int request = 0; request < 3; request++) begin
+        for (int order_type = 0; order_type < 3; order_type++) begin
+          for (int order = 0; order < 3; order++) begin
+            key_t key;
+            bit   pending;
+            session = session == 31 ? 16 : session + 1;
+            key = key_in_set(OPEN_SET_WIDTH'(report_type * 2 + 1), 8'(session), 1'(order_type));
+            pending = (report_type + order) % 2 == 1;
+            if (order_type != ORDER_NEW) begin
+              send_order(order_event(key, ORDER_NEW, SIDE_SELL, 40'sd120, 32'd40, 0));
+              send_report(report_event(key, REPORT_ACK, ORDER_NEW, 40'sd0, 32'd0, 0));
+              if (pending) begin
+                send_order(order_event(key, ORDER_REPLACE, SIDE_SELL, 40'sd110, 32'd25, 1));
+              end
+            end
+            send_pair(order_event(
+                      key,
+                      order_type_e'(order_type),
+                      SIDE_SELL,
+                      40'sd130,
+                      32'(order_type == ORDER_REPLACE ? 60 : 45),
+                      ORDER_PHASE[order]
+                      ), report_event(
+                      key,
+                      report_type_e'(report_type),
+                      order_type_e'(request),
+                      40'sd125,
+                      32'(10 + 15 * order),
+                      REPORT_PHASE[order]
+                      ));
+            send_report(report_event(key, REPORT_PARTIAL_FILL, ORDER_NEW, 40'sd121, 32'd5, 3));
+            send_report(report_event(key, REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0));
+          end
+        end
+      end
+    end
+    drain();
+  endtask
+
   // RANDOM TRAFFIC
   function automatic key_t pool_key(output logic [POOL_INDEX_WIDTH-1:0] index);
     index = POOL_INDEX_WIDTH'($urandom_range(POOL_KEYS - 1));
@@ -1059,6 +1140,7 @@ module erd_order_table_tb;
     @(posedge clk);
 
     directed_cases();
+    same_round_cases();
     check(model_duplicates >= 2 && model_full >= 2 && model_unknown >= 4, "directed loop rejects");
     check(model_marks >= 3 && model_rewalks >= 1 && model_overfills >= 1,
           "directed walker reports");
