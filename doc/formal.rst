@@ -31,8 +31,8 @@ cycle. The token is therefore a register that holds its value and has no initial
 solver picks it once. The wheel tracks one order instead of one value: the first decide that the
 solver marks after reset.
 
-The wheel and the skid proofs close by k-induction only with extra assertions that tie the
-block's internal registers to the harness counts (marked as induction invariants in the
+The wheel, the skid and the history proofs close by k-induction only with extra assertions that
+tie the block's internal registers to the harness counts (marked as induction invariants in the
 harness). They are checked like the other assertions, so they cannot weaken the proof, but they
 name internal signals and have to follow any rename in the RTL.
 
@@ -58,18 +58,19 @@ took 1 min 53 s.
 proof                      size                                            engine               result                            time
 =========================  ==============================================  ===================  ================================  ======
 erd_fifo                   DEPTH 4, WIDTH 4                                abc pdr              proved, unbounded                 8 s
-erd_fwd_history_lookup     DEPTH 4, 4 ways, 2 index bits, 4 row bits       abc pdr              proved, unbounded                 43 s
-erd_fwd_history_query      DEPTH 4, 4 ways, 2 index bits, 4 row bits       abc pdr              proved, unbounded                 28 s
+erd_fwd_history            DEPTH 4 (the design's), two push and two        smtbmc bitwuzla      proved by k-induction, depth 4    1 s
+                           lookup ports, 4 ways, 2 index bits, 4 row bits
 erd_verdict_wheel          full size (8 slots, 6-bit stamp, 113-bit        smtbmc bitwuzla      proved by k-induction, depth 4    8 s
                            verdict)
 erd_egress_skid_client     full size (16 beats of 256 bits)                smtbmc bitwuzla      proved by k-induction, depth 4    23 s
 erd_egress_skid_merge      full size                                       smtbmc bitwuzla      proved by k-induction, depth 4    3 s
 =========================  ==============================================  ===================  ================================  ======
 
-The history runs as two tasks, one per output, because PDR on both outputs at once was slower
-(120 s, against 39 s and 54 s for the two apart, on a busy host). At DEPTH 8,
-PDR had not finished after 15 minutes and 20-step BMC was still at step 13 when it was stopped
-after 400 s, so the depth of the real ring is covered only in simulation.
+The history is proved at the depth the design uses, four entries, with both push ports and both
+lookup ports. PDR took 10 minutes for the two ports together and did not finish within 15 minutes
+for one port alone. The induction invariants say that the youngest push of the tracked index and way
+sits exactly its age below the newest slot, and that no newer slot holds that index and way. With
+them k-induction closes at depth 4 in about a second.
 
 Environment
 -----------
@@ -78,7 +79,7 @@ Environment
 block                assumption
 ===================  ==================================================================================
 all                  reset is low in the first cycle
-erd_fwd_history      the tracked way is below ``WAYS_USED``
+erd_fwd_history      the tracked way is below ``WAYS_USED``, and port 0 is the older push of a cycle
 erd_verdict_wheel    the cycle stamp steps by one every cycle, from any start value
 erd_verdict_wheel    a decide comes 2 to 30 cycles after its first beat (the gate writes 18 to 21)
 erd_verdict_wheel    at most one order per four-cycle window among the orders not yet released
@@ -115,13 +116,10 @@ stall_valid_a          a refused pop keeps ``pop_valid`` and ``pop_data`` the ne
 =============  ===================================================================================
 property       meaning
 =============  ===================================================================================
-push_slot_a    ``push_slot`` counts pushes since reset, modulo 2 x DEPTH
-lookup_hit_a   two cycles after a lookup, ``lookup_hit`` of a way is set exactly when one of the
-               last DEPTH pushes before the lookup cycle has that index and way
-lookup_row_a   on a hit, ``lookup_row`` is the row of the youngest of those pushes, also when a push
-               in the lookup cycle evicts it
-superseded_a   for a slot still in the ring, ``query_superseded`` is set exactly when a later push
-               has the same index and way
+lookup_hit_a   on either lookup port, ``lookup_hit`` of a way is set exactly when one of the last
+               DEPTH pushes before the current cycle has that index and way, counting both ports
+               of a cycle with port 1 the younger
+lookup_row_a   on a hit, ``lookup_row`` is the row of the youngest of those pushes
 =============  ===================================================================================
 
 ``erd_verdict_wheel`` (SVA in ``erd_verdict_wheel_formal_chk``):
@@ -168,8 +166,8 @@ Checks of the harnesses
 
 To confirm that the properties can fail, we applied one-line faults to copies of the RTL and
 reran the proofs: a pop from the write index, a FIFO that is never full, a pointer that moves on
-``pop_ready`` alone, a lookup that picks the oldest match, a row taken from the ring after
-eviction, an off-by-one superseded age, a release one cycle early, a release without the stamp
+``pop_ready`` alone, a lookup that picks the oldest match, a second push port that writes the
+first port's slot, a lookup that drops the newest entry's row, a release one cycle early, a release without the stamp
 match, a release slot cleared ahead of a write, a lost verdict write, a pop on every egress beat,
 the wrong ``tlast`` bit, a merge choice that is not held, ``merge_owned_q`` cleared on a stall, a
 second cancel beat that repeats the record and a cancel sequence that steps on every beat. Each
@@ -184,8 +182,8 @@ No gate cancel was sent in those runs.
 Not covered
 -----------
 
-* The history ring at its real DEPTH of 8, the account table's single-way instance and the full
-  row widths, which are covered only in simulation.
+* The account table's single-way instance of the history and the full row widths, which are
+  covered only in simulation.
 * The FIFO at any DEPTH but 4 (the skid proof does cover the DEPTH 16 instance inside the skid).
 * Liveness: nothing proves that a record which has started is ever finished or that egress is
   ever ready. The wait bounds count records, not cycles.

@@ -4,9 +4,15 @@ Exposure loop
 The exposure loop applies the order and the report-lane event of one window together, in round
 W+4 of their arrival window W. The round spends its four cycles as four registered stages, L0 to L3,
 one per phase. The earlier arrival applies first inside the round, and the report lane wins a tie
-(``report_goes_first`` in ``erd_pkg``). The later event sees the earlier one through cross-lane
-selects. Round W+4 starts from the registered final images of round W+3, so every event sees the
-decided effect of every earlier order and report.
+(``report_goes_first`` in ``erd_pkg``). Walker visits and register accesses ride the report lane
+with arrival phase 3. The later event sees the earlier one through cross-lane selects. Round W+4
+starts from the registered final images of round W+3, so every event sees the decided effect of
+every earlier order and report.
+
+The loop lives in two units. ``erd_order_table`` holds the open-order ways, their history, the
+report effects (``erd_report_proc``) and the fill release product. ``erd_exposure`` holds the
+position ways, the account state rows, their histories, the position and credit arithmetic and the
+account bucket. Each unit keeps its own phase from ``erd_phase_ring``.
 
 Schedule
 --------
@@ -23,44 +29,150 @@ presents its request, so all clients of a table move together and keep their ord
      - Order lane
      - Report lane
    * - W+2
-     - state read request at phase 0, ways valid at phase 2
-     - state read request at phase 1, ways valid at phase 3
+     - read request at phase 0, ways taken at phase 2
+     - read request at phase 1, ways taken at phase 3
    * - W+3
-     - history lookup, key compares of array ways and history rows, same-key and same-set flags
-       against the other event of the round and against both events of round W+3, fill digits and
-       bucket elapsed time
-     - as the order lane
+     - phase 1: history lookup, merge with the ways read, per-way bits and chosen rows
+     - as the order lane, on the second lookup port
    * - W+4
-     - L0 resolve, L1 and L2 arithmetic, L3 compare and decide
+     - L0 resolve, L1 report effects and reservations, L2 sums and order flags, L3 images
      - L0 to L3 with the order
    * - W+5
-     - decision selects the images (L4); write request at phase 2
+     - L4 decision picks the images, L5 results; write request at phase 2
      - write request at phase 3
 
 The write history of each state table holds the final images of rounds W+1 and W+2, two lanes
-each, so it has four entries. Round W+3 comes from the bypass registers. When both events of a
-round write the same index and way, only the later image is pushed and written.
+each, so it has four entries. Round W+2 pushes at phase 0 of W+3 and the lookups of window W run at
+phase 1, so they see that push. Round W+3 comes from the bypass registers at L0.
+
+Resolve
+-------
+
+Store-to-load forwarding follows High-Performance Superscalar CPU: Microarchitecture Analysis and
+Design, section 8.3: per way, the youngest older write wins, landed or not, and the array row counts
+only when nothing newer holds the way.
+
+* W+3, phase 1. Each lane merges its captured ways with the history (``erd_order_reduce``) and keeps
+  per-way valid, key-match, account-and-instrument and markable bits and the rows it may need: the
+  matched way, the way an access names, or for a visit the two lowest markable ways. Keys are unique
+  in a set, so one row is enough for a key event.
+* L2 and L3 of round W+3. Each final image of that round (the order's accept and reject images, the
+  report lane's images for both outcomes) is compared with the keys and sets of the next round's
+  events. The result is a few bits per image and next event: covers (same set, written or held),
+  way, valid, match, same account and instrument, markable.
+* L0. The decision of round W+3 arrives (``eval_otable_accept_l4``) and picks one image per lane.
+  Per way the later image of round W+3 wins over the earlier one, both over the merged view
+  (``erd_order_resolve``). Only bits and the chosen entries go on to L1.
+
+A visit chooses among markable ways, and two of them may be covered by round W+3 images. The merge
+therefore leaves out of the visit's candidates every way that round W+3 will cover in either outcome
+of its order (its order's target way and its report's hit or named way), and round W+3 covers those
+ways in both outcomes: a rejected cancel or replace holds its entry's pre-image, and an access read
+holds the row it read. The two candidates left are then never hidden, and with the images the L0
+view has the two lowest markable ways of the set. Two visits of one set are at least five windows
+apart, because the walker rewinds only on a result, so round W+3 never holds a visit of the same set.
+
+The position table and the account rows resolve the same way with keys of account and instrument,
+or the account index. Their captured ways are reduced to bits and one row when they are read.
+
+Cross-lane selects
+------------------
+
+The later event's pre-image of every index it shares with the earlier event (the open-order set,
+the position set, the account) is the earlier event's post-image, way-valid bits included.
+
+* Report first. The report does not depend on the order, so it has one outcome. The order sees the
+  report's image of its way (validity, key, cancel and replace pending, live terms), so a way the
+  report freed is free for a new order and a cancel or replace of a closed entry is unknown.
+* Order first. The report lane is computed for both outcomes of the order, and the decision picks
+  one. The accept outcome sees the inserted entry (a report of the new key matches it, a visit may
+  mark it), the cancel pending bit (a visit moves to its second candidate) or the requested terms of
+  a replace (a fill then keeps the entry open and releases the change in the reservation).
+
+Images and dropped writes
+-------------------------
+
+Checkpointed recovery follows High-Performance Superscalar CPU: Microarchitecture Analysis and
+Design, section 4.6. Each event builds its image for both outcomes of the round's order, and the
+images are registered at the end of L3 with the decision. A rejected order's image is its pre-image,
+which includes the earlier report's change when both share a row. The exception is the account
+bucket, which every well-formed order writes back with its refilled level and arrival time, taking a
+token only on accept.
+
+At L4 the decision picks the images for three uses: the bypass into the next round's L0, the history
+push (earlier event on port 0, later on port 1) and the write data of W+5. When both events write one
+index and way, only the later image is pushed and written, because it already holds both changes,
+and the report lane's phase-3 write could otherwise land after the order's phase-2 write. A
+rejected later order writes nothing to the open-order and position ways, so the earlier image stands
+there. On the account row it writes its bucket and its pre-image, which is the earlier report's
+image.
+
+Fill release and reservations
+-----------------------------
+
+An entry reserves Q (quantity) and R (notional), the larger of live and requested terms while a
+replace is pending. ``erd_report_proc`` and ``erd_order_apply`` hand ``erd_exposure`` each event's
+reservation just before and after it (``reservation_t``) at L2, and ``erd_exposure`` adds the
+changes to the positions and the account.
+
+* The fill release f x U is made in L1 from radix-4 Booth rows of U, the live unit notional of the
+  resolved entry (or of the order inserted earlier in the round), under the digits of f recoded in
+  round W+3, and a Dadda tree down to a carry-save pair. L2 compresses that pair further with the
+  other rows of each sum (Booth rows and Dadda compression as in section 6.2 of the same text). The
+  live notional after the fill, N - f x U, takes one prefix add in L2.
+* A fill's notional after is N - f x U, or the requested notional of a pending replace when that is
+  larger. It is given as base, release and floor, and the compare of the two comes from the
+  carry-save rows in L2.
+* A replace after a fill of the same entry in one round takes over the report's starting point. Its
+  notional after is max(N - f x U, N_new) and its credit check applies only when N_new > N - f x U.
+  Under that condition the sum reduces to open + executed + N_new - R_before, so no carry-propagate
+  form of the release is needed before the compare.
+* Quantities are exact from L1 on. A replace is checked on position only when its new quantity is
+  above the live leaves after the fill.
+
+Every credit sum is one carry-save sum and one compare: open notional, executed notional after an
+earlier fill (saturated at 2^96 - 1), the earlier report's change, the order's change and the negated
+limit (or -2^96 for the overflow check). When one change term is floored the sum is made twice, with
+the released term and with its floor, and the order is rejected if either exceeds the limit. The
+sums are 100 bits wide, so every signed sum of four notionals is exact.
+
+Position checks add net, the earlier fill, the open side, both quantity changes and the negated
+limit in one sum each: long limit for a buy, short limit and the short-sell restriction for a sell.
 
 Stages
 ------
 
-* L0, resolve: per way, the youngest of the round W+3 bypass, the history and the array row. Only
-  per-way valid and match bits and the selected entry go on.
-* L1 and L2: report effects, the fill release f x U as radix-4 Booth rows under the fill digits,
-  compressed over L1 and L2, the order's deltas, position figures and the bucket refill. L2 folds
-  each check into carry-save form.
-* L3: one carry-propagate compare per check and the decision. Accept and reject images of every
-  table touched are registered with the decision.
-* L4 (phase 0 of W+5): the registered decision selects the images for the bypass into the next
-  round's L0, the history push and the write data. The reason is encoded.
-* L5 (phase 1 of W+5): results that depend on the decision (report hit, overfill, walker mark,
-  register read rows, audit figures) are registered and leave the loop units.
+.. list-table:: Work per stage
+   :header-rows: 1
+
+   * - Stage
+     - erd_order_table
+     - erd_exposure
+   * - L0
+     - resolve both lanes, free way
+     - resolve positions and account rows
+   * - L1
+     - report effects for both outcomes, visit and access choices, reservations, f x U pair
+     - executed notional with saturation, bucket refill and clamp
+   * - L2
+     - order flags after the report, order target way, N - f x U
+     - position values, open notional sums, credit and position compares, floor compares
+   * - L3
+     - images, bypass bits of the next round
+     - set-full and flags (combinational to the decide), images
+   * - L4
+     - pick images, drop, push, bypass
+     - pick images, drop, push, bypass, audit figures
+   * - L5
+     - walker result, report hit and overfill, register read
+     - audit figures, register read
 
 Signals between units
 ---------------------
 
-Suffixes name the stage in which a signal is valid. Every signal below is driven by a flop unless
-the table says it is combinational.
+Suffixes name the stage in which a signal is first valid. Every signal below is driven by a flop
+unless the table says otherwise. L5 results are loaded at the end of L4 and hold until the end of the
+next L4.
 
 .. list-table:: Loop signals
    :header-rows: 1
@@ -76,15 +188,14 @@ the table says it is combinational.
        pre-image after any earlier report of the round
    * - ``expo_eval_flags_l3``
      - ``exposure_flags_t``
-     - L3, combinational from the L3 compares
+     - L3, combinational from L2 registers
      - position set full, short-sell restricted, long and short limit, credit overflow and
        limit, account rate
    * - ``kill_eval_session_rate_l3``
      - logic
      - L3
      - the session bucket has no whole token for the order
-   * - ``eval_otable_accept_l4``, ``eval_expo_accept_l4``, ``eval_kill_accept_l4``,
-       ``eval_audit_accept_l4``
+   * - ``eval_otable_accept_l4``, ``eval_expo_accept_l4``, ``eval_kill_accept_l4``
      - logic
      - L4
      - one copy of the decision per consumer unit, each its own flop: the round's order is
@@ -99,14 +210,27 @@ the table says it is combinational.
      - account bucket time of the order's account from the history or the array
    * - ``kill_expo_refill_l1``
      - ``TOKEN_WIDTH+1``
-     - L1 to L3
+     - L1 to L4
      - saturated account refill for the round's order, elapsed time taken from round W+3's order
        when it was well formed and on the same account
+   * - ``otable_expo_order_reservation_l2``, ``otable_expo_report_reject_l2``,
+       ``otable_expo_report_accept_l2``
+     - ``reservation_t``
+     - L2 to L4
+     - reservation before and after the order, and after the report for each outcome of the order
+   * - ``otable_expo_same_entry_l2``
+     - logic
+     - L2 to L4
+     - the report came first and the order is a replace of the entry it hit
+   * - ``otable_expo_release_l2``
+     - ``release_t``
+     - L2 to L4
+     - f x U as a carry-save pair, modulo 2^100
    * - ``otable_kill_visit_valid_l5``, ``_mark_l5``, ``_entry_l5``, ``otable_kill_rewalk_l5``
      - logic, ``order_entry_t``
      - L5
-     - walker visit result after the decision, the marked entry's keys and side, and a cancel
-       reject that rearms the walk
+     - the round's report lane was a visit, it marked an entry, the marked entry's keys and side,
+       and a cancel reject that rearms the walk
    * - ``otable_audit_report_hit_l5``, ``otable_audit_overfill_l5``
      - logic
      - L5
@@ -115,8 +239,36 @@ the table says it is combinational.
      - ``audit_figures_t``
      - L5
      - credit used and worst-case position before and after, per lane
-   * - ``otable_regs_read_valid_l5``, ``otable_regs_read_row_l5``, ``expo_regs_read_valid_l5``,
-       ``expo_regs_read_row_l5``
-     - logic, row
-     - L5
+   * - ``otable_regs_read_valid_l5``, ``expo_regs_read_valid_l5``
+     - logic
+     - L5, one cycle
      - register read of a state table through the report lane
+   * - ``otable_regs_read_row_l5``, ``expo_regs_read_row_l5``
+     - row
+     - L5
+     - the row read. The open-order row is selected from the image registers by a registered
+       outcome bit and holds through phase 3 of W+5.
+
+Timing and size
+---------------
+
+Each loop unit was mapped alone at the test size with an ideal clock
+(``make -C syn unit-timing-erd_order_table`` and ``-erd_exposure``). Both close at 2,353 ps with
+every register-to-register path in one cycle.
+
+.. list-table:: Unit estimates, test size
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack
+     - Worst path
+     - Flops
+   * - erd_order_table
+     - 351 ps
+     - L0 way registers, through the accept outcome of a same-round order, to the report's
+       reservation registers (L1)
+     - 13,752
+   * - erd_exposure
+     - 342 ps
+     - L0 account row registers, through an open notional sum, to its L2 register
+     - 21,972 (11,328 of them the position ways, kept in flops at this size)
