@@ -276,6 +276,16 @@ function swap_case_item(labels, other, at) {
   emit("swap_case_item", "control", replace_at(OLD, CASE_AT[LINE], length(labels), other))
 }
 
+# A generate if whose condition runs over several lines: true when the line that ends the
+# condition opens a named block.
+function generate_condition(n, last) {
+  for (last = n; last < n + 8 && last <= FNR; last++) {
+    if (code_part(TEXT[last]) ~ /begin[ \t]*:/) return 1
+    if (code_part(TEXT[last]) ~ /(begin|;)[ \t]*$/) return 0
+  }
+  return 0
+}
+
 function add_region(first, last, kind) {
   if (first > last) return
   REGIONS++
@@ -374,6 +384,12 @@ END {
     split("", seen)
     if (SKIP[LINE] || trim(CODE) == "") continue
 
+    # Elaboration checks hold no logic.
+    if (generate_open) {
+      if (CODE ~ /begin/) generate_open = 0
+      continue
+    }
+
     # Integer functions size the structure at elaboration and hold no logic.
     if (CODE ~ /^[ \t]*function[ \t]+(automatic[ \t]+)?int[ \t]/) constant_function = 1
     if (constant_function) {
@@ -430,6 +446,10 @@ END {
       if (CODE ~ /;[ \t]*$/) open_statement = 0
     } else if (match(CODE, /^[ \t]*(end[ \t]+)?(else[ \t]+)?if[ \t]*\(/)) {
       if (CODE ~ /begin[ \t]*:/ || code_part(TEXT[LINE + 1]) ~ /^[ \t]*begin[ \t]*:/) continue
+      if (generate_condition(LINE)) {
+        generate_open = 1
+        continue
+      }
       COND_FIRST = RSTART + RLENGTH
       close_at = closing_paren(CODE, COND_FIRST - 1)
       if (close_at) {
