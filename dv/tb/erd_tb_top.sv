@@ -312,6 +312,8 @@ module erd_tb_top;
   `include "round_fill_pending_replace.svh"
   `include "pipeline_cases.svh"
   `include "round_select.svh"
+  `include "max_age_readback.svh"
+  `include "ref_read_traffic.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -336,7 +338,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[22] = '{
+  localparam string test_names[24] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -358,7 +360,9 @@ module erd_tb_top;
       "commit",
       "audit_stall",
       "random_full",
-      "axil_strobes"
+      "axil_strobes",
+      "max_age_readback",
+      "ref_read_traffic"
   };
 
   // TEST SELECTION
@@ -542,6 +546,20 @@ module erd_tb_top;
     if (round_test_selected()) begin
       #0;
       run_round_test();
+      finish_test();
+    end
+
+  initial
+    if (selected("max_age_readback")) begin
+      #0;
+      test_max_age_readback();
+      finish_test();
+    end
+
+  initial
+    if (selected("ref_read_traffic")) begin
+      #0;
+      test_ref_read_traffic();
       finish_test();
     end
 
