@@ -1013,8 +1013,8 @@ the account. For a rejected order after equals before. For an order rejected wit
 Where requests meet
 -------------------
 
-- Two events on the same open order, position or account in adjacent sub-slots or windows: the later
-  sees the earlier's decided effect (Event order). Examples are a fill and a replace of one order in
+- Two events on the same open order, position or account in one window or in adjacent windows: the
+  later sees the earlier's decided effect (Event order). Examples are a fill and a replace of one order in
   the same window in either order, and back-to-back orders on one position.
 - A report and an order in the same cycle: the report applies first.
 - A fill and then a replace of the same order in one window: the replace's dQ and dR are taken
