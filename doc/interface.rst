@@ -480,8 +480,9 @@ A verdict carries only the highest-priority failing reason. A lower code has pri
 
 Codes 0x01 to 0x12 are static checks made on the configuration read for the order. Codes from 0x20
 are decided in the exposure loop on state that includes every earlier event. A replace is checked on
-its new terms for the static checks and on its delta for the loop checks, and the position and credit
-checks (0x26 to 0x2A) apply to a replace only when its delta dQ or dR is positive.
+its new terms for the static checks and on its delta for the loop checks, on the side of the entry it
+names. The position checks (0x26 to 0x28) apply to a replace only when its dQ is positive, and the
+credit checks (0x29 and 0x2A) only when its dR is positive.
 
 Static check arithmetic
 -----------------------
@@ -576,7 +577,7 @@ live N reduced by f x U (to 0 when f is at least leaves). A fill above the live 
 overfill. Requested terms are not reduced by fills, so a pending replace stays conservatively
 reserved. An entry closes when its live leaves reach 0 and no replace is pending. While a replace is
 pending, it stays until the answer. Closing releases whatever Q and R remain. A position entry is freed
-when its net, open buy and open sell are all zero.
+when its net, open buy and open sell are all zero. A freed way reads with valid 0, and its other fields are undefined.
 
 Positions, credit and rate limits
 ---------------------------------
@@ -1007,7 +1008,7 @@ and the next record written has the gap flag set. The gate never waits for the a
 The worst-case position is net + open buy for the buy side and open sell - net for the sell side. It
 is taken on the side of the entry for a report and for a cancel or replace that matches its entry, and
 on the order's own side otherwise. Credit used is open notional plus executed notional of
-the account. For a rejected order after equals before. For an order rejected with a code from 0x01 to
+the account, saturated at 2^96 - 1. For a rejected order after equals before. For an order rejected with a code from 0x01 to
 0x06, an unmatched or malformed report, and a gate cancel, all four figures are 0.
 
 Where requests meet
