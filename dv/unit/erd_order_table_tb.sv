@@ -364,6 +364,7 @@ module erd_order_table_tb;
           after.live.unit_notional = plan.report_products.live_unit_notional;
           after.live.open_notional = plan.report_products.live_notional;
           after.replace_pending = 1'b0;
+          after.requested = '0;
           close = report_lane.quantity == '0;
         end else if (report_lane.request == ORDER_NEW) begin
           if (report_lane.event_type == REPORT_ACK) after.acknowledged = 1'b1;
