@@ -191,51 +191,13 @@ module erd_order_table
     end
   end
 
-  // WAY STATE AGAINST AN EVENT'S KEYS
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic way_bits_t way_state(input order_entry_t row, input lane_t lane);
-    way_bits_t bits;
-    bits = '0;
-    bits.valid[0] = row.valid;
-    bits.match[0] = row.valid && lane.session < SESSION_FIELD_WIDTH'(SESSIONS)
-        && row.session == lane.session[SESSION_INDEX_WIDTH-1:0]
-        && row.client_order_id == lane.client_order_id;
-    bits.place[0] = row.account == lane.account && row.instrument == lane.instrument;
-    return bits;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // SET CAPTURE, round W+2
   // Read data is valid two cycles after its request, so each lane's ways are taken at phase 2 or 3.
-  // Keys are unique in a set, so the order lane keeps only its way bits and its matched row. A
-  // visit may need any markable way, so the report lane keeps its whole set until round W+3.
-  way_bits_t order_capture_bits;
-  // verilator lint_off UNUSEDSIGNAL
-  way_bits_t [WAYS-1:0] order_capture_state;  // bit 0 of each field
-  // verilator lint_on UNUSEDSIGNAL
-  order_entry_t order_capture_row;
-  way_bits_t order_ways_q;
-  order_entry_t order_row_q;
-  order_entry_t [WAYS-1:0] report_rows_q;
-
-  always_comb begin
-    order_capture_bits = '0;
-    order_capture_row  = '0;
-    for (int way = 0; way < WAYS; way++) begin
-      order_capture_state[way] = way_state(bank_read_row[way], ingress_all_order_w2);
-      order_capture_bits.valid[way] = order_capture_state[way].valid[0];
-      order_capture_bits.match[way] = order_capture_state[way].match[0];
-      order_capture_bits.place[way] = order_capture_state[way].place[0];
-      if (order_capture_state[way].match[0]) order_capture_row |= bank_read_row[way];
-    end
-  end
+  order_entry_t [LANES-1:0][WAYS-1:0] set_rows_q;
 
   always_ff @(posedge clk) begin
-    if (phase[2] && uses_w2[LANE_ORDER]) begin
-      order_ways_q <= order_capture_bits;
-      order_row_q  <= order_capture_row;
-    end
-    if (phase[3] && uses_w2[LANE_REPORT]) report_rows_q <= bank_read_row;
+    if (phase[2] && uses_w2[LANE_ORDER]) set_rows_q[LANE_ORDER] <= bank_read_row;
+    if (phase[3] && uses_w2[LANE_REPORT]) set_rows_q[LANE_REPORT] <= bank_read_row;
   end
 
   // WRITE HISTORY
@@ -283,12 +245,12 @@ module erd_order_table
   logic access_w4;
   logic [WAYS-1:0] round_ways;
   logic [WAYS-1:0] excluded;
-  order_entry_t [WAYS-1:0] merged_rows;
+  order_entry_t [LANES-1:0][WAYS-1:0] merged_rows;
   way_bits_t [LANES-1:0] reduce_bits;
   order_entry_t [LANES-1:0] reduce_first_entry;
   logic [LANES-1:0][WAY_WIDTH-1:0] reduce_first_way;
-  order_entry_t reduce_second_entry;
-  logic [WAY_WIDTH-1:0] reduce_second_way;
+  order_entry_t [LANES-1:0] reduce_second_entry;
+  logic [LANES-1:0][WAY_WIDTH-1:0] reduce_second_way;
 
   assign order_new_w4 = ingress_all_order_w4.kind == EVENT_ORDER
       && ingress_all_order_w4.event_type == ORDER_NEW;
@@ -312,64 +274,34 @@ module erd_order_table
     end
   end
 
-  // The order lane takes the history row wherever the history holds the way. Its captured row
-  // stands for the matched way only when the history has nothing newer there.
-  way_bits_t order_reduce_bits;
-  logic [WAY_WIDTH-1:0] order_reduce_way;
-  // verilator lint_off UNUSEDSIGNAL
-  way_bits_t [WAYS-1:0] order_history_bits;  // bit 0 of each field
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      order_history_bits[way] = way_state(history_row[LANE_ORDER][way], ingress_all_order_w3);
-    end
-    order_reduce_bits = order_ways_q;
-    for (int way = 0; way < WAYS; way++) begin
-      if (history_hit[LANE_ORDER][way]) begin
-        order_reduce_bits.valid[way] = order_history_bits[way].valid[0];
-        order_reduce_bits.match[way] = order_history_bits[way].match[0];
-        order_reduce_bits.place[way] = order_history_bits[way].place[0];
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_reduce
+    always_comb begin
+      for (int way = 0; way < WAYS; way++) begin
+        merged_rows[lane][way] = history_hit[lane][way] ? history_row[lane][way]
+                                                        : set_rows_q[lane][way];
       end
     end
-    order_reduce_bits.markable = '0;
-    order_reduce_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (order_reduce_bits.match[way]) order_reduce_way = WAY_WIDTH'(way);
-    end
+
+    erd_order_reduce u_reduce (
+        .session        (lane_w3[lane].session),
+        .client_order_id(lane_w3[lane].client_order_id),
+        .account        (lane_w3[lane].account),
+        .instrument     (lane_w3[lane].instrument),
+        .visit          (lane == LANE_REPORT && lane_w3[lane].kind == EVENT_VISIT),
+        .access         (lane == LANE_REPORT && lane_w3[lane].kind == EVENT_ACCESS),
+        .access_way     (lane_w3[lane].access.way),
+        .rows           (merged_rows[lane]),
+        .excluded       (lane == LANE_REPORT ? excluded : '0),
+        .kill_global    (kill_all_global_q),
+        .kill_session   (kill_all_session_q),
+        .kill_account   (kill_all_account_q),
+        .bits           (reduce_bits[lane]),
+        .first_entry    (reduce_first_entry[lane]),
+        .first_way      (reduce_first_way[lane]),
+        .second_entry   (reduce_second_entry[lane]),
+        .second_way     (reduce_second_way[lane])
+    );
   end
-
-  assign reduce_bits[LANE_ORDER] = order_reduce_bits;
-  assign reduce_first_way[LANE_ORDER] = order_reduce_way;
-  assign reduce_first_entry[LANE_ORDER] = history_hit[LANE_ORDER][order_reduce_way]
-      ? history_row[LANE_ORDER][order_reduce_way] : order_row_q;
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      merged_rows[way] = history_hit[LANE_REPORT][way] ? history_row[LANE_REPORT][way]
-                                                        : report_rows_q[way];
-    end
-  end
-
-  erd_order_reduce u_reduce (
-      .session        (ingress_all_report_w3.session),
-      .client_order_id(ingress_all_report_w3.client_order_id),
-      .account        (ingress_all_report_w3.account),
-      .instrument     (ingress_all_report_w3.instrument),
-      .visit          (ingress_all_report_w3.kind == EVENT_VISIT),
-      .access         (ingress_all_report_w3.kind == EVENT_ACCESS),
-      .access_way     (ingress_all_report_w3.access.way),
-      .rows           (merged_rows),
-      .excluded       (excluded),
-      .kill_global    (kill_all_global_q),
-      .kill_session   (kill_all_session_q),
-      .kill_account   (kill_all_account_q),
-      .bits           (reduce_bits[LANE_REPORT]),
-      .first_entry    (reduce_first_entry[LANE_REPORT]),
-      .first_way      (reduce_first_way[LANE_REPORT]),
-      .second_entry   (reduce_second_entry),
-      .second_way     (reduce_second_way)
-  );
 
   way_bits_t [LANES-1:0] early_bits_q;
   order_entry_t [LANES-1:0] early_first_entry_q;
@@ -382,8 +314,8 @@ module erd_order_table
       early_bits_q         <= reduce_bits;
       early_first_entry_q  <= reduce_first_entry;
       early_first_way_q    <= reduce_first_way;
-      early_second_entry_q <= reduce_second_entry;
-      early_second_way_q   <= reduce_second_way;
+      early_second_entry_q <= reduce_second_entry[LANE_REPORT];
+      early_second_way_q   <= reduce_second_way[LANE_REPORT];
     end
   end
 
