@@ -52,12 +52,10 @@ Store-to-load forwarding follows High-Performance Superscalar CPU: Microarchitec
 Design, section 8.3: per way, the youngest older write wins, landed or not, and the array row counts
 only when nothing newer holds the way.
 
-* W+2. Keys are unique in a set, so the order lane keeps only its per-way bits and its matched row
-  when it reads its set. The report lane keeps the whole set, because a visit may need any markable
-  way.
-* W+3, phase 1. Each lane merges what it read with the history and keeps per-way valid, key-match,
-  account-and-instrument and markable bits and the rows it may need: the matched way, the way an
-  access names, or for a visit the two lowest markable ways (``erd_order_reduce``).
+* W+3, phase 1. Each lane merges the ways it read at W+2 with the history (``erd_order_reduce``)
+  and keeps per-way valid, key-match, account-and-instrument and markable bits and the rows it may
+  need: the matched way, the way an access names, or for a visit the two lowest markable ways. Keys
+  are unique in a set, so one row is enough for a key event.
 * L2 and L3 of round W+3. Each final image of that round (the order's accept and reject images, the
   report lane's images for both outcomes) is compared with the keys and sets of the next round's
   events. The result is a few bits per image and next event: covers (same set, written or held),
@@ -75,7 +73,7 @@ view has the two lowest markable ways of the set. Two visits of one set are at l
 apart, because the walker rewinds only on a result, so round W+3 never holds a visit of the same set.
 
 The position table and the account rows resolve the same way with keys of account and instrument,
-or the account index, and both lanes reduce their sets when they read them.
+or the account index. Their sets are reduced to bits and one row when they are read.
 
 Cross-lane selects
 ------------------
@@ -266,10 +264,10 @@ every register-to-register path in one cycle.
      - Worst path
      - Flops
    * - erd_order_table
-     - 280 ps
+     - 311 ps
      - L0 entry registers, through the order's reservation after a same-round report, to its L1
        register
-     - 12,363
+     - 13,752
    * - erd_exposure
      - 407 ps
      - round flags, through an open notional sum, to its L2 register
