@@ -64,13 +64,18 @@ only when nothing newer holds the way.
   Per way the later image of round W+3 wins over the earlier one, both over the merged view
   (``erd_order_resolve``). Only bits and the chosen entries go on to L1.
 
-A visit chooses among markable ways, and two of them may be covered by round W+3 images. The merge
-therefore leaves out of the visit's candidates every way that round W+3 will cover in either outcome
-of its order (its order's target way and its report's hit or named way), and round W+3 covers those
-ways in both outcomes: a rejected cancel or replace holds its entry's pre-image, and an access read
-holds the row it read. The two candidates left are then never hidden, and with the images the L0
-view has the two lowest markable ways of the set. Two visits of one set are at least five windows
-apart, because the walker rewinds only on a result, so round W+3 never holds a visit of the same set.
+A visit chooses among markable ways, and some of them may be covered by round W+3 images. The
+merge therefore leaves out of the visit's candidates every way that round W+3 will cover in either
+outcome of its order (its order's target way and its report's hit or named way), and round W+3
+covers those ways in both outcomes: a rejected cancel or replace holds its entry's pre-image, and an
+access read holds the row it read. A visit of the same set in round W+3 is not left out, and it can
+take one candidate by marking it. The first markable way of the L0 view is therefore always held,
+and so is the second unless a visit of the same set marked a candidate in round W+3.
+
+The second markable way is needed only when a client cancel accepted earlier in the visit's own
+round takes the first. Such a cancel arrived before the kill of its scope, so the walk runs a full
+lap that starts after that cancel has applied, and the lap visits the set again. A visit that finds
+no second way then marks nothing, and the entry is marked on that lap.
 
 The position table and the account rows resolve the same way with keys of account and instrument,
 or the account index. Their sets are reduced to bits and one row when they are read.
