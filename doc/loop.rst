@@ -52,10 +52,10 @@ Store-to-load forwarding follows High-Performance Superscalar CPU: Microarchitec
 Design, section 8.3: per way, the youngest older write wins, landed or not, and the array row counts
 only when nothing newer holds the way.
 
-* W+3, phase 1. Each lane merges its captured ways with the history (``erd_order_reduce``) and keeps
-  per-way valid, key-match, account-and-instrument and markable bits and the rows it may need: the
-  matched way, the way an access names, or for a visit the two lowest markable ways. Keys are unique
-  in a set, so one row is enough for a key event.
+* W+3, phase 1. Each lane merges the ways it read at W+2 with the history (``erd_order_reduce``)
+  and keeps per-way valid, key-match, account-and-instrument and markable bits and the rows it may
+  need: the matched way, the way an access names, or for a visit the two lowest markable ways. Keys
+  are unique in a set, so one row is enough for a key event.
 * L2 and L3 of round W+3. Each final image of that round (the order's accept and reject images, the
   report lane's images for both outcomes) is compared with the keys and sets of the next round's
   events. The result is a few bits per image and next event: covers (same set, written or held),
@@ -64,16 +64,21 @@ only when nothing newer holds the way.
   Per way the later image of round W+3 wins over the earlier one, both over the merged view
   (``erd_order_resolve``). Only bits and the chosen entries go on to L1.
 
-A visit chooses among markable ways, and two of them may be covered by round W+3 images. The merge
-therefore leaves out of the visit's candidates every way that round W+3 will cover in either outcome
-of its order (its order's target way and its report's hit or named way), and round W+3 covers those
-ways in both outcomes: a rejected cancel or replace holds its entry's pre-image, and an access read
-holds the row it read. The two candidates left are then never hidden, and with the images the L0
-view has the two lowest markable ways of the set. Two visits of one set are at least five windows
-apart, because the walker rewinds only on a result, so round W+3 never holds a visit of the same set.
+A visit chooses among markable ways, and some of them may be covered by round W+3 images. The
+merge therefore leaves out of the visit's candidates every way that round W+3 will cover in either
+outcome of its order (its order's target way and its report's hit or named way), and round W+3
+covers those ways in both outcomes: a rejected cancel or replace holds its entry's pre-image, and an
+access read holds the row it read. A visit of the same set in round W+3 is not left out, and it can
+take one candidate by marking it. The first markable way of the L0 view is therefore always held,
+and so is the second unless a visit of the same set marked a candidate in round W+3.
+
+The second markable way is needed only when a client cancel accepted earlier in the visit's own
+round takes the first. Such a cancel arrived before the kill of its scope, so the walk runs a full
+lap that starts after that cancel has applied, and the lap visits the set again. A visit that finds
+no second way then marks nothing, and the entry is marked on that lap.
 
 The position table and the account rows resolve the same way with keys of account and instrument,
-or the account index. Their captured ways are reduced to bits and one row when they are read.
+or the account index. Their sets are reduced to bits and one row when they are read.
 
 Cross-lane selects
 ------------------
@@ -264,11 +269,11 @@ every register-to-register path in one cycle.
      - Worst path
      - Flops
    * - erd_order_table
-     - 351 ps
-     - L0 way registers, through the accept outcome of a same-round order, to the report's
-       reservation registers (L1)
+     - 311 ps
+     - L0 entry registers, through the order's reservation after a same-round report, to its L1
+       register
      - 13,752
    * - erd_exposure
-     - 342 ps
-     - L0 account row registers, through an open notional sum, to its L2 register
-     - 21,972 (11,328 of them the position ways, kept in flops at this size)
+     - 407 ps
+     - round flags, through an open notional sum, to its L2 register
+     - 21,983 (11,328 of them the position ways, kept in flops at this size)
