@@ -17,7 +17,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timesca
 
 .PHONY: ci lint elab test header-test unit-test top-test synth pnr model clean
 
-ci: lint elab test formal mutants
+ci: lint elab test formal
 
 # LINT
 lint: $(addprefix lint-,$(SIZES))

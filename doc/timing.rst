@@ -3,7 +3,7 @@ Timing after synthesis
 
 Erdre-PTR runs on one clock, ``clk``, at 425 MHz (2,353 ps) on ASAP7. We synthesize the full-size
 gate with the stock OpenROAD flow scripts and time the netlist with OpenSTA at the slow corner,
-before any placement. The figures in this note were measured by ``make synth`` on commit 3c6da75.
+before any placement. The figures in this note were measured by ``make synth`` on commit d692499.
 The "before" columns come from the first synthesis of the gate (commit 95a41ab), which applied the
 two events of a window one after the other in two-cycle sub-slots and drove every macro of a table
 from one net.
@@ -44,7 +44,7 @@ every data path as synthesized.
 Result
 ------
 
-Every endpoint meets setup at the slow corner. The worst slack is +307.4 ps over 142,948
+Every endpoint meets setup at the slow corner. The worst slack is +307.5 ps over 142,948
 endpoints.
 
 .. list-table:: Worst endpoint per unit, ``make synth``, slow corner
@@ -57,7 +57,7 @@ endpoints.
      - Worst endpoint after
    * - ``u_order_table``
      - -15,731.8
-     - 307.4
+     - 307.5
      - ``early_second_entry_q[439]``, from ``ingress_all_report_w3[140]``
    * - ``u_exposure``
      - -3,481.8
@@ -121,7 +121,9 @@ Attempts
   position sum tree and compare of L2. The round's event flags are now decoded from the lane
   records at the end of W+3 and held in one register (``round_q``), so no lane compare sits in front
   of the sums.
-* The second synthesis (commit 3c6da75) meets setup everywhere.
+* The second synthesis (commit 3c6da75) met setup everywhere, with a worst slack of +307.4 ps. The
+  figures here come from a run on the final RTL (commit d692499), which adds two functional fixes
+  to the open-order images and gives the same result within 0.1 ps.
 
 Macro fan-out
 -------------
@@ -140,7 +142,7 @@ meet timing with the margins above.
 Size of the full build
 ----------------------
 
-``make synth`` maps the full gate to 659,404 standard cells, 76,404 of them flops, and 739 macros
+``make synth`` maps the full gate to 659,325 standard cells, 76,404 of them flops, and 739 macros
 (592 ``fakeram7_2048x39`` and 147 ``fakeram7_256x256``, unchanged). The first synthesis had 534,615
 cells and 58,221 flops, so the gate is 23% larger in cells and 31% in flops.
 
@@ -156,7 +158,7 @@ cells and 58,221 flops, so the gate is 23% larger in cells and 31% in flops.
      - Macros
    * - ``u_order_table``
      - 132,463
-     - 179,889
+     - 179,810
      - 10,209
      - 17,476
      - 384

@@ -15,18 +15,21 @@ cycles. The target is 425 MHz on ASAP7.
                  |      v                                                       |
                  | erd_notional_mul  erd_check_eval (static checks, W+2..W+3)   |
                  |      v                                                       |
-                 | exposure loop, W+4: erd_order_table  erd_report_proc         |
-                 |                     erd_exposure     erd_rate_kill           |
+                 | exposure loop, round W+4, stages L0..L3:                     |
+                 |   erd_order_table (open orders, report effects, fill release)|
+                 |   erd_exposure (positions, credit, account bucket)           |
+                 |   erd_rate_kill (session buckets)                            |
                  |      v                                                       |
                  | erd_check_eval  decide and verdict wheel (+32) --------------|---> verdict
                  | erd_audit       records, FIFO, counters ---------------------|---> audit
  AXI4-Lite ----->| erd_regs        registers, shadow commit, table window       |
- kill pin ------>| erd_rate_kill   kill bits, buckets, cancel-all walker        |
+ kill pin ------>| erd_rate_kill   kill bits, cancel-all walker                 |
                  +--------------------------------------------------------------+
 ```
 
 The interface, record formats, reject reasons and register map are specified in
-[doc/interface.rst](doc/interface.rst). The register header for software is
+[doc/interface.rst](doc/interface.rst), and the exposure loop is described in
+[doc/loop.rst](doc/loop.rst). The register header for software is
 [sw/erd_regs.h](sw/erd_regs.h).
 
 ## Features
@@ -39,8 +42,15 @@ The interface, record formats, reject reasons and register map are specified in
 - Static checks: framing, unknown session, account and instrument, kill, gate disabled, quantity,
   maximum quantity and notional, tick and lot by reciprocal multiply with an exact back-check,
   restricted instruments, missing or stale reference price, collar in increments or basis points.
-- Exposure loop with a write history per table and store-to-load forwarding: open orders with live
-  and requested terms, positions, credit with 96-bit notional, session and account token buckets.
+- Exposure loop that applies the order and the report-lane event of a window together in one
+  four-stage round, the earlier arrival first, with the later event seeing the earlier one through
+  cross-lane selects and every round starting from the decided images of the one before. Open
+  orders with live and requested terms, positions, credit with 96-bit notional and the in-loop fill
+  release product, session and account token buckets. Four-entry write histories per state table
+  give store-to-load forwarding.
+- Every table behind one RAM wrapper that registers its request and copies it per block of four
+  macros, and every unit decoding its own copy of the window phase.
+- Register accesses to state tables in idle report slots, refused after 16 busy windows.
 - Kill at global, session and account level from AXI4-Lite or the kill pin, with a cancel-all
   walker that sends gate cancels in idle report slots.
 - Staged configuration committed at epoch boundaries, and an audit stream of two-beat records.
@@ -57,8 +67,8 @@ The interface, record formats, reject reasons and register map are specified in
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and for the targets outside CI the
-OpenROAD flow scripts and Rumur.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and for the targets
+outside CI the OpenROAD flow scripts and Rumur.
 
 Test command: `make ci`
 
@@ -66,12 +76,15 @@ Test command: `make ci`
 | --- | --- |
 | make lint | Verilator -Wall and slang on the small, layout and full builds |
 | make elab | Yosys elaboration of the small and full builds: no latch, loop, undriven or multiply driven net |
-| make test | the register header against the package, the unit testbenches and the top-level test list on fixed seeds |
+| make test | the register header against the package, the unit testbenches (RAM wrapper, Booth multiplier, open-order table, exposure, reference model self-test) and the top-level test list on fixed seeds, spread over the machine's cores |
 | make formal | the SymbiYosys proofs |
-| make mutants | the mutant table against the tests that exist |
+| make mutants | every live row of the mutant table (deliberate test bugs, each applied to a copy of the design) against the test its row names, on every seed that test has in the list (outside CI, see Known issues) |
 | make coverage | line, branch and cover-point coverage of the top-level tests (outside CI) |
-| make model | the Murphi models (outside CI) |
+| make model, make model-variants | the Murphi models and their fault variants (outside CI) |
 | make synth, make pnr | the OpenROAD flow (outside CI) |
+
+make ci runs lint, elab, test and formal. A rehearsal of those four targets from a clean clone
+with an empty HOME took 943 s on 8 cores while a synthesis and a mutant run shared the machine.
 
 ## Measured results
 
@@ -81,42 +94,50 @@ Test command: `make ci`
 | Throughput | one order and one report every 4 cycles without backpressure | 4,000 orders and 4,000 reports in 3,999 windows, 0 stall cycles on either input | make test (full_rate) |
 | Egress backpressure | 16 beats taken before ingress ready drops | 16 beats (eight orders) taken with egress stalled, verdicts unmoved | make test (skid_backpressure) |
 | Kill | every order 4 or more cycles after a kill rejected | kill test passes for AXI4-Lite and pin at every level | make test (kill) |
-| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack -1,707 ps after synthesis at full size, not met | make synth |
-| Full-size cells | near 80,000 outside the macros at layout size | 534,615 cells and 739 macros at full size | make synth |
-| Protocol models | no error | order protocol 124,224 states and table pipeline 1,583,692 states, no error | make model |
-| Formal | proofs close | 6 of 6 pass (bounded ones state their depth in doc/formal.rst) | make formal |
-| Mutants | every run mutant killed | 11 killed, 0 survived, 19 not run (their test is the top-level suite) | make mutants |
-| Coverage | 90% of lines and branches, every cover point | 97.0% of lines, 94.7% of branches, 94 of 103 cover points | make coverage |
+| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +307.5 ps after synthesis at full size, no failing endpoint | make synth |
+| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 659,325 cells, 76,404 flops and 739 macros, not met | make synth |
+| Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
+| Formal | proofs close | 5 of 5 pass: the FIFO unbounded, the history at the design's depth of four and the wheel and skid by k-induction (doc/formal.rst) | make formal |
+| Mutants | every live mutant killed or shown equivalent | 20 killed, 5 survived (2 of them waived), 5 not run, on the final design; not met | make mutants |
+| Coverage | 90% of lines and branches, every cover point | not measured on this design | make coverage |
 
 make pnr and the gate-level netlist test have not been run. Timing details are in
 [doc/timing.rst](doc/timing.rst).
 
 ## Known issues
 
-- The clock is not met. The worst path after synthesis is the apply sub-slot's first cycle, from
-  the open-order forwarding through the fill release product into the exposure compares, at -1,707
-  ps (make synth). This is the first attempt at the clock.
-- The design is far above the area budget: 534,615 cells at full size, and erd_exposure alone about
-  107,600 cells at layout size, mostly the full-row write histories and per-stage row copies.
-- make pnr and the gate-level netlist test were not run.
-- The reference model's rollback for a COMMIT that lands after orders it has already evaluated
-  truncates its expectation queues by absolute size, while the testbench pops them from the front,
-  so a stale audit expectation can remain. random_full then reports false missing records and an
-  AUDIT_DROPS count off by one or two on seeds 3 to 5, 7 and 8. Seeds 1 and 2 pass, and seed 3 is in
-  dv/tests/test_list marked known. The fix is to count pushes since the checkpoint.
-- make coverage measured 97.0% of lines and 94.7% of branches in rtl/, above the 90% target, but 9
-  of the 103 cover points of doc/test_plan.rst are never hit, so the target fails and is not part of
-  make ci. The figures came from a run while the last tests were still being written.
-- 19 of the 30 mutants name the top-level suite, which the mutant runner cannot run yet, so they are
-  not run.
-- The unit testbench of erd_exposure computes its expected values in a model written together with
-  the RTL, so it is not an independent check. The top-level tests with the reference model are.
-- A register access to a state table waits for an idle report slot, so under full report load its
-  write response can wait without bound.
-- The fill release product is formed in the open-order table and passed to erd_exposure as a finished
-  image, rather than as Booth partial products into the credit carry-save sum.
-- No top-level test reaches the short-sell restriction reason (0x26); only the erd_exposure unit
-  testbench raises it.
-- No test reads a state table through the table window while orders flow.
-- The write history proof closes at a depth of 4 entries only; at the design's 8 entries it did not
-  finish, so that size is covered by simulation assertions alone.
+- The gate is larger than its first synthesis: 659,325 cells and 76,404 flops against 534,615 and
+  58,221 (make synth). Most of the growth is the replicated request stage of the RAM wrapper (about
+  17,000 flops, 8,224 of them in the instrument table, whose 128 single-column macros need 32
+  copies of every write-data bit), the loop's two-lane histories and the images it keeps for both
+  outcomes of an order. Two passes at the area were made (the wrapper copies and the units outside
+  the loop). Not yet applied: the open-order table still captures the order lane's whole set at
+  W+2, where its way bits and matched row would do.
+- erd_ingress still passes whole lane records from stage to stage (w1 to w5), although each later
+  stage is read for only some fields by its consumers.
+- make pnr and the gate-level netlist test were not run, and make synth times setup at the slow
+  corner only, before placement.
+- make coverage was not run on this design. The last measurement, on the previous loop, left 9 of
+  103 cover points unhit, and cover points for the access bound and the walker order were not added.
+- A full-size walk takes at least about 0.8 ms, because the walker keeps one visit in flight so
+  that its gate cancels leave in set order.
+- During a walk, visits take idle report slots before state-table accesses, so under report load an
+  access can be refused after 16 windows. No test covers that case.
+- No top-level test catches a staged instrument row being read before it drains; the account path
+  is covered by the commit test.
+- The testbench's general check of STATUS.walking fires only while more than nine gate cancels are
+  due, the most that the skid buffer and the egress port can hold.
+- make mutants fails, so it is outside make ci in this state. On the final design the table holds
+  30 live rows (19 rows whose lines the loop rebuild removed were retired, m33 to m51 were drawn).
+  One run gave 20 killed, 5 survived and 5 not run, in 2,060 s at JOBS=8 on a loaded machine,
+  which is also over CI's time budget. m34 and m38 are waived with an argument from the code, not
+  a proof. m39 and m42 are argued equivalent, and their eqy checks (dv/mutants/m39.eqy and
+  m42.eqy) did not finish. m43 is killed by access_bound, the test its row now names. The five
+  rows on the open-order unit testbench (m33, m37, m41, m49 and m50) were not run, because that
+  testbench failed without a fault at the time; it has been fixed since.
+- A walker visit can find its second markable way missing when the set was visited in the round
+  before and a client cancel of the same round takes the first choice. The visit then marks
+  nothing, and the entry is marked on the lap that follows that cancel (doc/loop.rst).
+- A register write of an account state row in the same round as an order is not used for that
+  order's bucket time. Such an order is always rejected (the gate is disabled for register
+  writes), but its bucket is still written.
