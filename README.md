@@ -83,8 +83,8 @@ Test command: `make ci`
 | make model, make model-variants | the Murphi models and their fault variants (outside CI) |
 | make synth, make pnr | the OpenROAD flow (outside CI) |
 
-make ci runs lint, elab, test and formal. A rehearsal of those four targets from a clean clone
-with an empty HOME took 943 s on 8 cores while a synthesis and a mutant run shared the machine.
+make ci runs lint, elab, test and formal. A rehearsal of .ci/run from a clean clone with an empty
+HOME took 746 s on 8 cores.
 
 ## Measured results
 
@@ -98,7 +98,7 @@ with an empty HOME took 943 s on 8 cores while a synthesis and a mutant run shar
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 659,325 cells, 76,404 flops and 739 macros, not met | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 5 of 5 pass: the FIFO unbounded, the history at the design's depth of four and the wheel and skid by k-induction (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 20 killed, 5 survived (2 of them waived), 5 not run, on the final design; not met | make mutants |
+| Mutants | every live mutant killed or shown equivalent | 24 killed, 6 survived (2 of them waived), 0 not run, on the final design over two runs; not met | make mutants |
 | Coverage | 90% of lines and branches, every cover point | not measured on this design | make coverage |
 
 make pnr and the gate-level netlist test have not been run. Timing details are in
@@ -129,12 +129,14 @@ make pnr and the gate-level netlist test have not been run. Timing details are i
   due, the most that the skid buffer and the egress port can hold.
 - make mutants fails, so it is outside make ci in this state. On the final design the table holds
   30 live rows (19 rows whose lines the loop rebuild removed were retired, m33 to m51 were drawn).
-  One run gave 20 killed, 5 survived and 5 not run, in 2,060 s at JOBS=8 on a loaded machine,
-  which is also over CI's time budget. m34 and m38 are waived with an argument from the code, not
-  a proof. m39 and m42 are argued equivalent, and their eqy checks (dv/mutants/m39.eqy and
-  m42.eqy) did not finish. m43 is killed by access_bound, the test its row now names. The five
-  rows on the open-order unit testbench (m33, m37, m41, m49 and m50) were not run, because that
-  testbench failed without a fault at the time; it has been fixed since.
+  The full run took 2,060 s at JOBS=8 on a loaded machine, over CI's time budget, and could not
+  judge the five rows on the open-order unit testbench, which then failed without a fault. After
+  that testbench was fixed, those rows and m43 were run again. Together: 24 killed, 6 survived and
+  0 not run. m34 and m38 are waived with an argument from the code, not a proof. m39 and m42 are
+  argued equivalent, and their eqy checks (dv/mutants/m39.eqy and m42.eqy) did not finish. m33
+  (notional_floored default set) and m41 (first_way default set) survive their unit testbench and
+  also the 62 loop-related top-level runs. m43 is killed by access_bound, the test its row now
+  names.
 - A walker visit can find its second markable way missing when the set was visited in the round
   before and a client cancel of the same round takes the first choice. The visit then marks
   nothing, and the entry is marked on the lap that follows that cancel (doc/loop.rst).
