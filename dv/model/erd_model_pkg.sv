@@ -19,6 +19,8 @@ package erd_model_pkg;
   localparam int unsigned TABLE_ROW_BITS = 24;
   localparam int unsigned SESSION_KEY_BITS = SESSION_INDEX_WIDTH + COID_WIDTH;
   localparam int unsigned POSITION_KEY_BITS = ACCOUNT_FIELD_WIDTH + INSTRUMENT_FIELD_WIDTH;
+  localparam int unsigned ORDER_CANCEL_PENDING_BIT = 105;
+  localparam int unsigned ORDER_CANCEL_REQUESTED_BIT = 106;
 
   // TIMING OF THE GATE
   localparam longint unsigned WINDOW_CYCLES = 4;
@@ -62,6 +64,9 @@ package erd_model_pkg;
     bit [63:0] client_order_id;
     bit [31:0] sequence_number;
     bit exact;  // 0 only where a walker mark may or may not have happened
+    bit [7:0] order_type;
+    bit [31:0] quantity;
+    bit [95:0] notional;
   } verdict_expect_t;
 
   typedef struct {
@@ -558,6 +563,64 @@ package erd_model_pkg;
 
     function bit [EPOCH_WIDTH-1:0] epoch();
       return st.epoch;
+    endfunction
+
+    // API: OPEN OUTCOMES
+
+    // Whether the entry of this key may or may not carry a walker mark.
+    function bit mark_open(bit [7:0] session, bit [63:0] client_order_id);
+      int unsigned index;
+      if (session >= SESSIONS) return 1'b0;
+      if (!find_order(session[SESSION_INDEX_WIDTH-1:0], client_order_id, index)) return 1'b0;
+      return st.mark_uncertain.exists(index);
+    endfunction
+
+    // A verdict left open by a walker mark that may not have happened is settled by the gate's own
+    // answer, which comes 32 cycles after the order was applied here. Any reason but
+    // CANCEL_PENDING shows that the walker never marked the entry, so its flags are cleared and the
+    // order's own effect is applied now. Events on the same account in between were judged on the
+    // marked entry, which differs only in the flags unless the gate accepted a replace.
+    function void settle_open_verdict(verdict_expect_t expected, bit accept, bit [7:0] reason);
+      bit [SESSION_INDEX_WIDTH-1:0] session = expected.session[SESSION_INDEX_WIDTH-1:0];
+      int unsigned index;
+      order_entry_t entry;
+      bit [127:0] quantity_old, notional_old;
+
+      if (expected.exact || (accept == expected.accept && reason == expected.reason)) return;
+      st.reason_counter[expected.reason[5:0]]--;
+      st.reason_counter[reason[5:0]]++;
+      if (expected.session >= SESSIONS || !find_order(session, expected.client_order_id, index))
+        return;
+      if (!st.mark_uncertain.exists(index)) return;
+      st.mark_uncertain.delete(index);
+      if (reason == REASON_CANCEL_PENDING) return;
+
+      entry = st.orders[index];
+      entry.cancel_requested = 1'b0;
+      entry.cancel_pending = 1'b0;
+      st.orders[index] = entry;
+      excuse_cancels(entry);
+      if (!accept) return;
+      if (expected.order_type == ORDER_CANCEL) begin
+        entry.cancel_pending = 1'b1;
+        st.orders[index] = entry;
+      end else if (expected.order_type == ORDER_REPLACE) begin
+        account_state_t state;
+        quantity_old = reserve_quantity(entry);
+        notional_old = reserve_notional(entry);
+        entry.replace_pending = 1'b1;
+        entry.requested.leaves = expected.quantity;
+        entry.requested.open_notional = expected.notional;
+        st.orders[index] = entry;
+        move_exposure(entry.account, entry.instrument, entry.side, longint'(reserve_quantity(entry
+                      )) - longint'(quantity_old), notional_old, reserve_notional(entry));
+        // The token the gate took; a refill clipped at the burst since then would hide it.
+        if (st.session_bucket[session].bucket_level >= ONE_TOKEN[47:0])
+          st.session_bucket[session].bucket_level -= ONE_TOKEN[47:0];
+        state = account_state_of(entry.account);
+        if (state.bucket_level >= ONE_TOKEN[47:0]) state.bucket_level -= ONE_TOKEN[47:0];
+        st.account_state[entry.account] = state;
+      end
     endfunction
 
     // API: GATE CANCELS
@@ -1466,6 +1529,9 @@ package erd_model_pkg;
       verdict.client_order_id = head.client_order_id;
       verdict.sequence_number = sequence_number;
       verdict.exact = exact;
+      verdict.order_type = head.order_type;
+      verdict.quantity = tail.quantity;
+      verdict.notional = notional[95:0];
       verdict_q.push_back(verdict);
       if (cp_valid) cp_verdicts++;
       record.kind = AUDIT_VERDICT;
@@ -2029,7 +2095,6 @@ package erd_model_pkg;
       end else if (table_id >= TABLE_REF_PRICE) begin
         // Staging is for the instrument and account tables only.
         refused = 1'b1;
-        defined = 1'b0;
       end else begin
         refused = !table_stage(table_id, row);
       end
@@ -2127,8 +2192,15 @@ package erd_model_pkg;
         return 1'b1;
       end
 
-      // State rows written directly break the ledger, so the position invariant stops here.
-      st.ledger_suspended = 1'b1;
+      // State rows written directly break the ledger, so the position invariant stops here. An
+      // account state row that keeps its open notional leaves the ledger whole.
+      if (table_id != TABLE_ACCOUNT_STATE) begin
+        st.ledger_suspended = 1'b1;
+      end else begin
+        account_state_t written = image[ACCOUNT_STATE_BITS-1:0];
+        if (written.open_notional != account_state_of(row[15:0]).open_notional)
+          st.ledger_suspended = 1'b1;
+      end
       if (table_id == TABLE_OPEN_ORDER) begin
         order_entry_t entry = image[ORDER_ENTRY_BITS-1:0];
         st.order_stale.delete(slot);
@@ -2203,6 +2275,11 @@ package erd_model_pkg;
         image[ACCOUNT_STATE_BITS-1:0] = state.account_state[row];
       end
       if (!known) care = row_image_t'(1);
+      // An entry whose walker mark is open may hold either value of its two cancel flags.
+      if (table_id == TABLE_OPEN_ORDER && known && state.mark_uncertain.exists(slot)) begin
+        care[ORDER_CANCEL_PENDING_BIT]   = 1'b0;
+        care[ORDER_CANCEL_REQUESTED_BIT] = 1'b0;
+      end
       return image & care;
     endfunction
 

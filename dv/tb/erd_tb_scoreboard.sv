@@ -144,7 +144,21 @@ module erd_tb_scoreboard
                  ),
                  model.verdict_q[0].exact ? "" : " (outcome open)"
                  ));
-      else
+      else if (!model.verdict_q[0].exact) begin
+        if (verdict_accept !== model.verdict_q[0].accept ||
+            verdict_reason !== model.verdict_q[0].reason)
+          tb_note($sformatf(
+                  "open outcome settled by the gate: %s",
+                  verdict_text(
+                      verdict_accept,
+                      verdict_reason,
+                      verdict_session,
+                      verdict_client_order_id,
+                      verdict_sequence
+                  )
+                  ));
+        model.settle_open_verdict(model.verdict_q[0], verdict_accept, verdict_reason);
+      end else
         tb_debug($sformatf(
                  "verdict %s",
                  verdict_text(
