@@ -657,6 +657,14 @@ module erd_order_table_tb;
                 "report notional before");
           check(notional_after(report_change, otable_expo_release_l2
                 ) == expected.report_notional_after, "report notional after");
+
+          // The exposure unit takes a floored sum without looking at the release bit, so a floor
+          // must never come without a release, and only a fill may release.
+          check(!report_change.notional_floored || report_change.notional_release,
+                "report floored without a release");
+          if (!expected.fill_release) begin
+            check(!report_change.notional_release, "report released without a fill");
+          end
         end
         if (expected.fill_release) begin
           check(
@@ -870,6 +878,18 @@ module erd_order_table_tb;
     send_report(report_event(key_b, REPORT_REJECT, ORDER_NEW, 40'sd0, 32'd0, 0));
     send_order(order_event(key_b, ORDER_NEW, SIDE_BUY, 40'sd5, 32'd5, 0));
     send_report(report_event(key_b, REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0));
+
+    // Every kind of close, each on an entry of its own
+    for (int index = 0; index < 5; index++) begin
+      same_set[index] = key_in_set(4'd8, 8'(index + 16), index[0]);
+      send_order(order_event(same_set[index], ORDER_NEW, SIDE_SELL, 40'sd60, 32'd8, 0));
+    end
+    send_report(report_event(same_set[0], REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0));
+    send_report(report_event(same_set[1], REPORT_UNSOLICITED, ORDER_NEW, 40'sd0, 32'd0, 0));
+    send_report(report_event(same_set[2], REPORT_REJECT, ORDER_NEW, 40'sd0, 32'd0, 0));
+    send_report(report_event(same_set[3], REPORT_FULL_FILL, ORDER_NEW, 40'sd60, 32'd8, 0));
+    send_order(order_event(same_set[4], ORDER_REPLACE, SIDE_SELL, 40'sd61, 32'd4, 0));
+    send_report(report_event(same_set[4], REPORT_ACK, ORDER_REPLACE, 40'sd61, 32'd0, 0));
 
     // Back-to-back orders on one key with the middle one rejected
     key_a = key_in_set(4'd13, 8'd7, 1'b0);
