@@ -248,37 +248,15 @@ module erd_exposure
     end
   end
 
-  logic report_first;
-  logic order_new;
-  logic order_replace;
   logic order_moves;
-  logic writes_bucket;
-  logic report_event;
-  logic fill;
-  logic report_account_write;
-  logic report_position_write;
-  logic same_account;
-  logic same_position;
-  logic same_position_set;
 
-  assign report_first = round_q.report_first;
-  assign order_new = round_q.order_new;
-  assign order_replace = round_q.order_replace;
-  assign order_moves = order_new || order_replace;
-  assign writes_bucket = round_q.writes_bucket;
-  assign report_event = round_q.report_event;
-  assign fill = round_q.fill;
-  assign report_account_write = round_q.report_account_write;
-  assign report_position_write = round_q.report_position_write;
-  assign same_account = round_q.same_account;
-  assign same_position = round_q.same_position;
-  assign same_position_set = round_q.same_position_set;
+  assign order_moves = round_q.order_new || round_q.order_replace;
 
   // Only a replace takes over the starting point of a report on its entry. A cancel moves no
   // reservation, so the report's change stays in the order's images.
   logic same_entry;
 
-  assign same_entry = otable_expo_same_entry_l2 && order_replace;
+  assign same_entry = otable_expo_same_entry_l2 && round_q.order_replace;
 
   // TABLES
   position_entry_t [LANES-1:0] position_l1;
@@ -318,7 +296,7 @@ module erd_exposure
       .round_named_l0 (position_named_w4),
       .round_way_l0   (access_way_w4),
       .round_set      (position_set_w4),
-      .report_first   (report_first),
+      .report_first   (round_q.report_first),
       .entry_l1       (position_l1),
       .found_l1       (position_found_l1),
       .way_l1         (position_way_l1),
@@ -347,7 +325,7 @@ module erd_exposure
       .lookup_index_w3     (account_index_w3),
       .order_bucket_time_w3(expo_kill_bucket_time_w3),
       .round_index         (account_index_w4),
-      .report_first        (report_first),
+      .report_first        (round_q.report_first),
       .row_l1              (account_l1),
       .image               (account_image),
       .image_writes        (account_image_writes),
@@ -387,7 +365,7 @@ module erd_exposure
       .carry_out(executed_carry)
   );
 
-  assign level_before = report_first && same_account && report_account_write
+  assign level_before = round_q.report_first && round_q.same_account && round_q.report_account_write
       ? write_account.bucket_level : account_l1[LANE_ORDER].bucket_level;
 
   erd_bucket_update u_bucket_update (
@@ -420,14 +398,15 @@ module erd_exposure
   // A register write first on the order's position way is the order's starting row.
   always_comb begin
     order_position_base = position_l1[LANE_ORDER];
-    if (report_first && report_position_write && same_position_set && position_found_l1[LANE_ORDER]
+    if (round_q.report_first && round_q.report_position_write && round_q.same_position_set
+        && position_found_l1[LANE_ORDER]
         && position_way_l1[LANE_REPORT] == position_way_l1[LANE_ORDER]) begin
       order_position_base = write_position;
     end
   end
 
-  assign order_executed = report_first && same_account && fill && report_change[REJECT].applies
-      ? executed_fill_q : account_l1[LANE_ORDER].executed_notional;
+  assign order_executed = round_q.report_first && round_q.same_account && round_q.fill
+      && report_change[REJECT].applies ? executed_fill_q : account_l1[LANE_ORDER].executed_notional;
 
   logic signed [POSITION_WIDTH-1:0] order_net;
   logic [POSITION_WIDTH-1:0] order_open_buy;
@@ -445,10 +424,10 @@ module erd_exposure
       .order_change    (otable_expo_order_reservation_l2),
       .report_change   (report_change),
       .fill_quantity   (ingress_all_report_w4.quantity),
-      .fill            (fill),
+      .fill            (round_q.fill),
       .order_moves     (order_moves),
-      .report_first    (report_first),
-      .same_position   (same_position),
+      .report_first    (round_q.report_first),
+      .same_position   (round_q.same_position),
       .same_entry      (same_entry),
       .long_limit      (long_limit_w4),
       .short_limit     (short_limit_w4),
@@ -473,8 +452,9 @@ module erd_exposure
   logic [1:0] credit_overflow;
 
   erd_credit_check u_credit_check (
-      .order_open       (report_first && same_account && report_account_write
-          ? write_account.open_notional : account_l1[LANE_ORDER].open_notional),
+      .order_open       (round_q.report_first && round_q.same_account
+          && round_q.report_account_write ? write_account.open_notional
+                                          : account_l1[LANE_ORDER].open_notional),
       .order_executed(order_executed),
       .report_open(account_l1[LANE_REPORT].open_notional),
       .credit_limit(credit_limit_w4),
@@ -482,8 +462,8 @@ module erd_exposure
       .report_change(report_change),
       .fill_release(otable_expo_release_l2),
       .order_moves(order_moves),
-      .report_first(report_first),
-      .same_account(same_account && !report_account_write),
+      .report_first(round_q.report_first),
+      .same_account(round_q.same_account && !round_q.report_account_write),
       .same_entry(same_entry),
       .order_open_low(order_open_low),
       .order_open_high(order_open_high),
@@ -544,16 +524,16 @@ module erd_exposure
   erd_exposure_update u_exposure_update (
       .order_lane            (ingress_all_order_w4),
       .report_lane           (ingress_all_report_w4),
-      .report_first          (report_first),
+      .report_first          (round_q.report_first),
       .order_moves           (order_moves),
-      .writes_bucket         (writes_bucket),
-      .report_event          (report_event),
-      .fill                  (fill),
-      .report_account_write  (report_account_write),
-      .report_position_write (report_position_write),
-      .same_account          (same_account),
-      .same_position         (same_position),
-      .same_position_set     (same_position_set),
+      .writes_bucket         (round_q.writes_bucket),
+      .report_event          (round_q.report_event),
+      .fill                  (round_q.fill),
+      .report_account_write  (round_q.report_account_write),
+      .report_position_write (round_q.report_position_write),
+      .same_account          (round_q.same_account),
+      .same_position         (round_q.same_position),
+      .same_position_set     (round_q.same_position_set),
       .same_entry            (same_entry),
       .order_change          (otable_expo_order_reservation_l2),
       .report_change         (report_change),
@@ -598,18 +578,18 @@ module erd_exposure
   logic order_sell;
 
   assign order_sell = otable_expo_order_reservation_l2.sell;
-  assign checked_position = order_new
-      || (order_replace && otable_expo_order_reservation_l2.quantity_increase);
-  assign checked_credit = order_new || (order_replace
+  assign checked_position = round_q.order_new
+      || (round_q.order_replace && otable_expo_order_reservation_l2.quantity_increase);
+  assign checked_credit = round_q.order_new || (round_q.order_replace
       && (otable_expo_order_reservation_l2.notional_release ? order_floor_wins_q
                                                             : otable_expo_order_reservation_l2.notional_increase));
   assign two_sums = (same_entry && otable_expo_order_reservation_l2.notional_floored)
-      || (report_first && same_account && !same_entry
+      || (round_q.report_first && round_q.same_account && !same_entry
           && report_change[REJECT].applies && report_change[REJECT].notional_floored);
 
   always_comb begin
     order_flags = '0;
-    order_flags.set_full = order_new && !order_found && !order_position_room;
+    order_flags.set_full = round_q.order_new && !order_found && !order_position_room;
     order_flags.short_sell_restricted = checked_position && order_sell && short_sell_restricted_w4
         && short_positive_q;
     order_flags.long_limit = checked_position && !order_sell && long_over_q;
@@ -641,9 +621,9 @@ module erd_exposure
       same_position_q <= 1'b0;
       access_read_q   <= 1'b0;
     end else if (phase[3]) begin
-      report_first_q <= report_first;
-      same_account_q <= same_account;
-      same_position_q <= same_position;
+      report_first_q <= round_q.report_first;
+      same_account_q <= round_q.same_account;
+      same_position_q <= round_q.same_position;
       access_read_q   <= ingress_all_report_w4.kind == EVENT_ACCESS
           && !ingress_all_report_w4.access.write
           && (account_access(
@@ -659,7 +639,7 @@ module erd_exposure
       order_sell_q <= order_sell;
       report_sell_outcome_q <= {report_change[ACCEPT].sell, report_change[REJECT].sell};
       access_account_q <= account_access(ingress_all_report_w4);
-      order_position_same_way_q <= order_moves && same_position_set
+      order_position_same_way_q <= order_moves && round_q.same_position_set
           && position_order_way == ingress_all_report_w4.access.way;
     end
   end

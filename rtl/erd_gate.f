@@ -12,6 +12,7 @@ rtl/erd_booth_mul.sv
 rtl/erd_row_sum.sv
 rtl/erd_product_chain.sv
 rtl/erd_fwd_history.sv
+rtl/erd_table_banks.sv
 rtl/erd_egress_skid.sv
 rtl/erd_ingress.sv
 rtl/erd_axil_slave.sv

@@ -128,9 +128,10 @@ module erd_order_table
   order_entry_t [OUTCOMES-1:0] report_image_q;
   logic [OUTCOMES-1:0][WAY_WIDTH-1:0] report_way_q;
   logic [OPEN_SET_WIDTH-1:0] report_set_q;
-  logic order_write_q;
-  logic report_write_q;
-  logic report_outcome_q;
+  logic order_writes_image_q;
+  logic [OUTCOMES-1:0] report_writes_q;
+  logic report_first_q;
+  logic shared_set_q;
   order_entry_t order_reject_image;
 
   always_comb begin
@@ -140,56 +141,43 @@ module erd_order_table
     order_reject_image.requested = order_reject_requested_q;
   end
 
-  // WAY BANKS
-  logic [WAYS-1:0] bank_enable;
-  logic bank_write;
-  logic [OPEN_SET_WIDTH-1:0] bank_address;
-  order_entry_t bank_write_row;
+  // WAY BANKS AND HISTORY
   order_entry_t [WAYS-1:0] bank_read_row;
-  logic init_in_range;
+  logic [LANES-1:0][WAYS-1:0] history_hit;
+  logic [LANES-1:0][WAYS-1:0][ORDER_ENTRY_WIDTH-1:0] history_row;
+  logic report_writes_now;
+  logic report_outcome_l5;
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_bank
-    erd_sram_sp #(
-        .DEPTH(OPEN_SETS),
-        .WIDTH(ORDER_ENTRY_WIDTH)
-    ) u_bank (
-        .clk           (clk),
-        .ram_enable    (bank_enable[way]),
-        .ram_write     (bank_write),
-        .ram_address   (bank_address),
-        .ram_write_data(bank_write_row),
-        .ram_read_data (bank_read_row[way])
-    );
-  end
-
-  assign init_in_range = {1'b0, regs_all_init_row_q} < (INIT_ROW_WIDTH + 1)'(OPEN_SETS);
-
-  // SLOT MUX
-  // Reads at phases 0 and 1 for round W+2, writes of the last round at phases 2 and 3.
-  always_comb begin
-    bank_enable = '0;
-    bank_write = 1'b0;
-    bank_address = '0;
-    bank_write_row = '0;
-    if (regs_all_init_active_q) begin
-      bank_enable  = {WAYS{init_in_range}};
-      bank_write   = 1'b1;
-      bank_address = regs_all_init_row_q[OPEN_SET_WIDTH-1:0];
-    end else if (phase[0] || phase[1]) begin
-      bank_enable  = {WAYS{uses_w2[phase[1]]}};
-      bank_address = set_w2[phase[1]];
-    end else if (phase[2]) begin
-      bank_enable[order_way_q] = order_write_q;
-      bank_write = 1'b1;
-      bank_address = order_set_q;
-      bank_write_row = order_accept_q;
-    end else begin
-      bank_enable[report_way_q[report_outcome_q]] = report_write_q;
-      bank_write = 1'b1;
-      bank_address = report_set_q;
-      bank_write_row = report_image_q[report_outcome_q];
-    end
-  end
+  erd_table_banks #(
+      .DEPTH    (OPEN_SETS),
+      .WAYS_USED(WAYS),
+      .WIDTH    (ORDER_ENTRY_WIDTH)
+  ) u_banks (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phase            (phase),
+      .init_active      (regs_all_init_active_q),
+      .init_row         (regs_all_init_row_q),
+      .read_valid_w2    (uses_w2),
+      .read_set_w2      (set_w2),
+      .read_row         (bank_read_row),
+      .lookup_set_w3    (set_w3),
+      .history_hit      (history_hit),
+      .history_row      (history_row),
+      .order_image      (order_accept_q),
+      .order_writes     (order_writes_image_q),
+      .order_way        (order_way_q),
+      .order_set        (order_set_q),
+      .report_image     (report_image_q),
+      .report_writes    (report_writes_q),
+      .report_way       (report_way_q),
+      .report_set       (report_set_q),
+      .report_first     (report_first_q),
+      .same_set         (shared_set_q),
+      .decision_l4      (eval_otable_accept_l4),
+      .report_writes_l4 (report_writes_now),
+      .report_outcome_l5(report_outcome_l5)
+  );
 
   // SET CAPTURE, round W+2
   // Read data is valid two cycles after its request, so each lane's ways are taken at phase 2 or 3.
@@ -199,32 +187,6 @@ module erd_order_table
     if (phase[2] && uses_w2[LANE_ORDER]) set_rows_q[LANE_ORDER] <= bank_read_row;
     if (phase[3] && uses_w2[LANE_REPORT]) set_rows_q[LANE_REPORT] <= bank_read_row;
   end
-
-  // WRITE HISTORY
-  logic [LANES-1:0] push_valid;
-  logic [LANES-1:0][OPEN_SET_WIDTH-1:0] push_set;
-  logic [LANES-1:0][WAY_WIDTH-1:0] push_way;
-  logic [LANES-1:0][ORDER_ENTRY_WIDTH-1:0] push_row;
-  logic [LANES-1:0][WAYS-1:0] history_hit;
-  logic [LANES-1:0][WAYS-1:0][ORDER_ENTRY_WIDTH-1:0] history_row;
-
-  erd_fwd_history #(
-      .INDEX_WIDTH(OPEN_SET_WIDTH),
-      .ROW_WIDTH  (ORDER_ENTRY_WIDTH),
-      .WAYS_USED  (WAYS),
-      .DEPTH      (HISTORY_DEPTH),
-      .PORTS      (LANES)
-  ) u_history (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (push_valid),
-      .push_index  (push_set),
-      .push_way    (push_way),
-      .push_row    (push_row),
-      .lookup_index(set_w3),
-      .lookup_hit  (history_hit),
-      .lookup_row  (history_row)
-  );
 
   // L0 VIEWS OF THE ROUND IN FLIGHT
   way_bits_t [LANES-1:0] view_bits_q;
@@ -584,10 +546,6 @@ module erd_order_table
   );
 
   // ROUND RECORD, L3
-  logic order_writes_image_q;
-  logic [OUTCOMES-1:0] report_writes_q;
-  logic report_first_q;
-  logic shared_set_q;
   logic visit_q;
   logic report_q;
   logic access_read_q;
@@ -627,57 +585,6 @@ module erd_order_table
       visit_q              <= ingress_all_report_w4.kind == EVENT_VISIT;
       report_q             <= ingress_all_report_w4.kind == EVENT_REPORT;
       access_read_q        <= access_w4 && !ingress_all_report_w4.access.write;
-    end
-  end
-
-  // DECISION, L4
-  // When both events of the round write one way, the later image carries both changes, so the
-  // earlier write is dropped and only the later image is pushed.
-  logic order_writes_now;
-  logic report_writes_now;
-  logic same_way;
-  logic order_dropped;
-  logic report_dropped;
-
-  assign order_writes_now = decision && order_writes_image_q;
-  assign report_writes_now = report_writes_q[decision];
-  assign same_way = shared_set_q && order_way_q == report_way_q[decision];
-  assign order_dropped = order_writes_now && report_writes_now && same_way && !report_first_q;
-  assign report_dropped = order_writes_now && report_writes_now && same_way && report_first_q;
-
-  always_comb begin
-    logic [1:0] order_slot;
-    logic [1:0] report_slot;
-    order_slot  = report_first_q ? 2'b10 : 2'b01;
-    report_slot = ~order_slot;
-    push_valid  = '0;
-    push_set    = '0;
-    push_way    = '0;
-    push_row    = '0;
-    for (int port = 0; port < LANES; port++) begin
-      if (order_slot[port]) begin
-        push_valid[port] = phase[0] && order_writes_now && !order_dropped;
-        push_set[port]   = order_set_q;
-        push_way[port]   = order_way_q;
-        push_row[port]   = order_accept_q;
-      end else if (report_slot[port]) begin
-        push_valid[port] = phase[0] && report_writes_now && !report_dropped;
-        push_set[port]   = report_set_q;
-        push_way[port]   = report_way_q[decision];
-        push_row[port]   = report_image_q[decision];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_write_q    <= 1'b0;
-      report_write_q   <= 1'b0;
-      report_outcome_q <= 1'b0;
-    end else if (phase[0]) begin
-      order_write_q    <= order_writes_now && !order_dropped;
-      report_write_q   <= report_writes_now && !report_dropped;
-      report_outcome_q <= decision;
     end
   end
 
@@ -740,6 +647,6 @@ module erd_order_table
     else otable_regs_read_valid_l5 <= phase[0] && access_read_q;
   end
 
-  assign otable_regs_read_row_l5 = report_image_q[report_outcome_q];
+  assign otable_regs_read_row_l5 = report_image_q[report_outcome_l5];
 
 endmodule

@@ -68,59 +68,50 @@ module erd_position_table
   position_entry_t [OUTCOMES-1:0] report_image_q;
   logic [OUTCOMES-1:0][WAY_WIDTH-1:0] report_way_q;
   logic [POSITION_SET_WIDTH-1:0] report_set_q;
-  logic order_write_q;
-  logic report_write_q;
-  logic report_outcome_q;
+  logic order_writes_q;
+  logic [OUTCOMES-1:0] report_writes_q;
+  logic report_first_q;
+  logic shared_set;
 
-  // WAY BANKS
-  logic [WAYS-1:0] bank_enable;
-  logic bank_write;
-  logic [POSITION_SET_WIDTH-1:0] bank_address;
-  position_entry_t bank_write_row;
+  assign shared_set = order_set_q == report_set_q;
+
+  // WAY BANKS AND HISTORY
   position_entry_t [WAYS-1:0] bank_read_row;
-  logic init_in_range;
+  logic [LANES-1:0][WAYS-1:0] history_hit;
+  logic [LANES-1:0][WAYS-1:0][POSITION_ENTRY_WIDTH-1:0] history_row;
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_bank
-    erd_sram_sp #(
-        .DEPTH(POSITION_SETS),
-        .WIDTH(POSITION_ENTRY_WIDTH)
-    ) u_bank (
-        .clk           (clk),
-        .ram_enable    (bank_enable[way]),
-        .ram_write     (bank_write),
-        .ram_address   (bank_address),
-        .ram_write_data(bank_write_row),
-        .ram_read_data (bank_read_row[way])
-    );
-  end
-
-  assign init_in_range = {1'b0, init_row} < (INIT_ROW_WIDTH + 1)'(POSITION_SETS);
-
-  // SLOT MUX
-  always_comb begin
-    bank_enable = '0;
-    bank_write = 1'b0;
-    bank_address = '0;
-    bank_write_row = '0;
-    if (init_active) begin
-      bank_enable  = {WAYS{init_in_range}};
-      bank_write   = 1'b1;
-      bank_address = init_row[POSITION_SET_WIDTH-1:0];
-    end else if (phase[0] || phase[1]) begin
-      bank_enable  = {WAYS{read_valid_w2[phase[1]]}};
-      bank_address = read_set_w2[phase[1]];
-    end else if (phase[2]) begin
-      bank_enable[order_way_q] = order_write_q;
-      bank_write = 1'b1;
-      bank_address = order_set_q;
-      bank_write_row = order_image_q;
-    end else begin
-      bank_enable[report_way_q[report_outcome_q]] = report_write_q;
-      bank_write = 1'b1;
-      bank_address = report_set_q;
-      bank_write_row = report_image_q[report_outcome_q];
-    end
-  end
+  erd_table_banks #(
+      .DEPTH    (POSITION_SETS),
+      .WAYS_USED(WAYS),
+      .WIDTH    (POSITION_ENTRY_WIDTH)
+  ) u_banks (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phase            (phase),
+      .init_active      (init_active),
+      .init_row         (init_row),
+      .read_valid_w2    (read_valid_w2),
+      .read_set_w2      (read_set_w2),
+      .read_row         (bank_read_row),
+      .lookup_set_w3    (lookup_set_w3),
+      .history_hit      (history_hit),
+      .history_row      (history_row),
+      .order_image      (order_image_q),
+      .order_writes     (order_writes_q),
+      .order_way        (order_way_q),
+      .order_set        (order_set_q),
+      .report_image     (report_image_q),
+      .report_writes    (report_writes_q),
+      .report_way       (report_way_q),
+      .report_set       (report_set_q),
+      .report_first     (report_first_q),
+      .same_set         (shared_set),
+      .decision_l4      (decision_l4),
+      // verilator lint_off PINCONNECTEMPTY
+      .report_writes_l4 (),                 // read by the open-order table only
+      .report_outcome_l5()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   // CAPTURE, round W+2
   // Keys are unique in a set, so only the matched or named way's row is kept with the way bits.
@@ -157,31 +148,6 @@ module erd_position_table
     end
   end
 
-  // WRITE HISTORY
-  logic [LANES-1:0] push_valid;
-  logic [LANES-1:0][POSITION_SET_WIDTH-1:0] push_set;
-  logic [LANES-1:0][WAY_WIDTH-1:0] push_way;
-  logic [LANES-1:0][POSITION_ENTRY_WIDTH-1:0] push_row;
-  logic [LANES-1:0][WAYS-1:0] history_hit;
-  logic [LANES-1:0][WAYS-1:0][POSITION_ENTRY_WIDTH-1:0] history_row;
-
-  erd_fwd_history #(
-      .INDEX_WIDTH(POSITION_SET_WIDTH),
-      .ROW_WIDTH  (POSITION_ENTRY_WIDTH),
-      .WAYS_USED  (WAYS),
-      .DEPTH      (HISTORY_DEPTH),
-      .PORTS      (LANES)
-  ) u_history (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (push_valid),
-      .push_index  (push_set),
-      .push_way    (push_way),
-      .push_row    (push_row),
-      .lookup_index(lookup_set_w3),
-      .lookup_hit  (history_hit),
-      .lookup_row  (history_row)
-  );
 
   // MERGE, phase 1 of round W+3
   // A way held by the history takes the history row, so the captured row stands only where the
@@ -263,10 +229,6 @@ module erd_position_table
       end
     end
   end
-
-  logic order_writes_q;
-  logic [OUTCOMES-1:0] report_writes_q;
-  logic report_first_q;
 
   always_ff @(posedge clk) begin
     if (phase[3]) begin
@@ -356,53 +318,6 @@ module erd_position_table
     end
   end
 
-  // DECISION, L4
-  // A write that the later image of the same way already carries is dropped.
-  logic order_writes_now;
-  logic report_writes_now;
-  logic same_way;
-  logic order_dropped;
-  logic report_dropped;
-
-  assign order_writes_now = decision && order_writes_q;
-  assign report_writes_now = report_writes_q[decision];
-  assign same_way = order_set_q == report_set_q && order_way_q == report_way_q[decision];
-  assign order_dropped = order_writes_now && report_writes_now && same_way && !report_first_q;
-  assign report_dropped = order_writes_now && report_writes_now && same_way && report_first_q;
-
-  always_comb begin
-    logic [1:0] order_slot;
-    order_slot = report_first_q ? 2'b10 : 2'b01;
-    push_valid = '0;
-    push_set   = '0;
-    push_way   = '0;
-    push_row   = '0;
-    for (int port = 0; port < LANES; port++) begin
-      if (order_slot[port]) begin
-        push_valid[port] = phase[0] && order_writes_now && !order_dropped;
-        push_set[port]   = order_set_q;
-        push_way[port]   = order_way_q;
-        push_row[port]   = order_image_q;
-      end else begin
-        push_valid[port] = phase[0] && report_writes_now && !report_dropped;
-        push_set[port]   = report_set_q;
-        push_way[port]   = report_way_q[decision];
-        push_row[port]   = report_image_q[decision];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_write_q    <= 1'b0;
-      report_write_q   <= 1'b0;
-      report_outcome_q <= 1'b0;
-    end else if (phase[0]) begin
-      order_write_q    <= order_writes_now && !order_dropped;
-      report_write_q   <= report_writes_now && !report_dropped;
-      report_outcome_q <= decision;
-    end
-  end
 
   assign order_image_l4  = order_image_q;
   assign report_image_l4 = report_image_q;

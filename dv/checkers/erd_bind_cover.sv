@@ -71,6 +71,6 @@ bind erd_gate erd_cover u_erd_cover (
     .refill_subtrahend         (u_rate_kill.u_token_buckets.elapsed_subtrahend),
     .refill_elapsed            (u_rate_kill.u_token_buckets.elapsed_full),
     .account_bucket_checked_l1 (u_exposure.phase[1] && u_exposure.order_moves),
-    .account_bucket_writes_l1  (u_exposure.writes_bucket),
+    .account_bucket_writes_l1  (u_exposure.round_q.writes_bucket),
     .account_level_kept_l1     (u_exposure.level_kept)
 );

@@ -5,6 +5,7 @@ rtl/erd_prefix_add.sv
 rtl/erd_dadda_tree.sv
 rtl/erd_row_sum.sv
 rtl/erd_fwd_history.sv
+rtl/erd_table_banks.sv
 rtl/erd_position_check.sv
 rtl/erd_credit_check.sv
 rtl/erd_bucket_update.sv

@@ -6,6 +6,7 @@ rtl/erd_booth_pp.sv
 rtl/erd_dadda_tree.sv
 rtl/erd_prefix_add.sv
 rtl/erd_fwd_history.sv
+rtl/erd_table_banks.sv
 rtl/erd_report_proc.sv
 rtl/erd_order_reduce.sv
 rtl/erd_order_resolve.sv
