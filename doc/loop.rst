@@ -12,7 +12,9 @@ every earlier order and report.
 The loop lives in two units. ``erd_order_table`` holds the open-order ways, their history, the
 report effects (``erd_report_proc``) and the fill release product. ``erd_exposure`` holds the
 position ways, the account state rows, their histories, the position and credit arithmetic and the
-account bucket. Each unit keeps its own phase from ``erd_phase_ring``.
+account bucket. Each unit keeps its own phase from ``erd_phase_ring``. The open-order and position
+tables take their ways, slot mux, write history and L4 write-back from one module,
+``erd_table_banks``.
 
 Schedule
 --------
