@@ -338,6 +338,11 @@ package erd_model_pkg;
     protected longint unsigned known_until;
     protected longint unsigned call_cycle;
 
+    // WALK STARTS SEEN BY STATUS CHECKS
+    longint unsigned kill_rises[$];  // first cycle each new kill bit is set
+    bit relap_known;
+    longint unsigned relap_cycle;  // latest cancel reject that granted a lap
+
     // GATE CANCEL ORDER
     protected int unsigned order_generation;
     protected int unsigned order_last_set;
@@ -399,6 +404,8 @@ package erd_model_pkg;
       order_generation = 0;
       order_last_set = 0;
       order_wraps = 0;
+      kill_rises.delete();
+      relap_known = 1'b0;
       access_open = 1'b0;
       access_answered = 1'b0;
       report_cycles.delete();
@@ -1649,6 +1656,8 @@ package erd_model_pkg;
       move_exposure(entry.account, entry.instrument, entry.side,
                     longint'(quantity_new) - longint'(quantity_old), notional_old, notional_new);
       if (rewalk) begin
+        if (!relap_known || call_cycle > relap_cycle) relap_cycle = call_cycle;
+        relap_known = 1'b1;
         grant_lap();
         if (!st.scan_due) walker_scan();
       end
@@ -1786,6 +1795,7 @@ package erd_model_pkg;
     // marks are taken once the model has applied them, in the cycle the kill takes effect.
     protected function void walker_edge(bit old, bit value, longint unsigned effective);
       if (!old && value) begin
+        if (!replaying) kill_rises.push_back(effective);
         st.any_kill = 1'b1;
         grant_lap();
         if (!st.scan_due || effective < st.scan_at) st.scan_at = effective;

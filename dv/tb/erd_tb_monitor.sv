@@ -85,6 +85,7 @@ module erd_tb_monitor
     model.audit_exact_q.delete();
     write_expect_q.delete();
     read_expect_q.delete();
+    report_windows.delete();
     streams_open = 1'b0;
     order_second_due = 1'b0;
     aw_held = 1'b0;
@@ -258,6 +259,7 @@ module erd_tb_monitor
         end
         if (report_taken) begin
           model.report(cycle, s_report_tdata, s_report_tlast, tod_ns);
+          report_windows.push_back(window);
           reports_seen++;
           report_window  = window;
           report_started = 1'b1;

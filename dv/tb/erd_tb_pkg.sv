@@ -69,6 +69,8 @@ package erd_tb_pkg;
   axil_expect_t write_expect_q[$];
   axil_expect_t read_expect_q[$];
 
+  longint unsigned report_windows[$];  // window index of every report since the streams opened
+
   // MEASUREMENTS
   longint unsigned order_stall_cycles;
   longint unsigned report_stall_cycles;

@@ -68,6 +68,8 @@ module erd_tb_scoreboard
     audit_cancel_key.delete();
     gate_cancel_sets.delete();
     response_shown = 1'b0;
+    walk_low_seen = 1'b0;
+    walk_low_accepted = 0;
     order_heads.delete();
     verdict_log.delete();
     audit_records_missing = 0;
@@ -457,10 +459,80 @@ module erd_tb_scoreboard
     end
   endfunction
 
-  // AXI4-LITE RESPONSES
+  // STATUS.WALKING
+  // A read may sample STATUS in any cycle from its acceptance to its response. A walk ends only
+  // after a full lap begun after its newest kill, one visit per window whose report slot is idle,
+  // so it cannot end before OPEN_SETS such windows have started.
+  bit walk_low_seen;
+  longint unsigned walk_low_accepted;  // last STATUS read that showed no walk
+
+  function automatic int unsigned windows_free(longint unsigned from, longint unsigned through);
+    longint unsigned first = (from - open_cycle) / longint'(PHASES);
+    longint unsigned last = (through - open_cycle) / longint'(PHASES);
+    int unsigned busy = 0;
+    for (int index = report_windows.size() - 1; index >= 0; index--) begin
+      if (report_windows[index] < first) break;
+      if (report_windows[index] <= last) busy++;
+    end
+    return int'(last - first + 1) - busy;
+  endfunction
+
+  function automatic bit newest_kill_before(longint unsigned at, output longint unsigned rise);
+    bit found = 1'b0;
+    rise = 0;
+    foreach (model.kill_rises[index]) begin
+      if (model.kill_rises[index] + 1 <= at && model.kill_rises[index] >= rise) begin
+        rise  = model.kill_rises[index];
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // A read of 0 shortly after a start may have sampled before the walk showed, so it ends only
+  // the walks started some cycles before it. A cancel reject that grants a lap may start a walk of
+  // its own once the report has applied.
+  localparam longint unsigned KILL_SHOW_SLACK = 8;
+  localparam longint unsigned RELAP_SHOW_SLACK = 64;
+
+  function automatic bit walk_started_between(longint unsigned after, bit bounded,
+                                              longint unsigned through);
+    foreach (model.kill_rises[index]) begin
+      if (model.kill_rises[index] <= through &&
+          (!bounded || model.kill_rises[index] + KILL_SHOW_SLACK > after))
+        return 1'b1;
+    end
+    return model.relap_known && model.relap_cycle <= through &&
+        (!bounded || model.relap_cycle + RELAP_SHOW_SLACK > after);
+  endfunction
+
   function automatic void check_status_read(axil_expect_t expected);
+    longint unsigned rise;
+    int unsigned free_windows;
     if (expected.addr != REG_STATUS) return;
-    if (s_axil_rdata[STATUS_WALKING]) return;
+
+    if (s_axil_rdata[STATUS_WALKING]) begin
+      if (!walk_started_between(walk_low_accepted, walk_low_seen, cycle))
+        tb_error($sformatf(
+                 "STATUS.walking read 1 (read taken at %0d) with no new kill since it last read 0 at %0d",
+                 expected.cycle,
+                 walk_low_accepted
+                 ));
+      return;
+    end
+
+    walk_low_seen = 1'b1;
+    walk_low_accepted = expected.cycle;
+    if (streams_open && newest_kill_before(expected.cycle, rise) && rise >= open_cycle) begin
+      free_windows = windows_free(rise, cycle);
+      if (free_windows < OPEN_SETS)
+        tb_error($sformatf(
+                 "STATUS.walking read 0 (read taken at %0d), but only %0d windows with an idle report slot began after the kill in force at %0d",
+                 expected.cycle,
+                 free_windows,
+                 rise
+                 ));
+    end
     if (expected.walk_due && model.walk_due(cycle))
       tb_error($sformatf(
                "STATUS.walking read 0 (read taken at %0d) with %0d gate cancels still due",
@@ -470,6 +542,7 @@ module erd_tb_scoreboard
     else model.walk_seen_idle(expected.cycle);
   endfunction
 
+  // AXI4-LITE RESPONSES
   longint unsigned response_since;  // first cycle of the pending write response
   bit response_shown;
 

@@ -314,6 +314,8 @@ module erd_tb_top;
   `include "round_select.svh"
   `include "max_age_readback.svh"
   `include "ref_read_traffic.svh"
+  `include "walk_access.svh"
+  `include "walk_kill_stall.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -338,7 +340,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[24] = '{
+  localparam string test_names[26] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -362,7 +364,9 @@ module erd_tb_top;
       "random_full",
       "axil_strobes",
       "max_age_readback",
-      "ref_read_traffic"
+      "ref_read_traffic",
+      "walk_access",
+      "walk_kill_stall"
   };
 
   // TEST SELECTION
@@ -560,6 +564,20 @@ module erd_tb_top;
     if (selected("ref_read_traffic")) begin
       #0;
       test_ref_read_traffic();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_access")) begin
+      #0;
+      test_walk_access();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_kill_stall")) begin
+      #0;
+      test_walk_kill_stall();
       finish_test();
     end
 
