@@ -316,6 +316,8 @@ module erd_tb_top;
   `include "ref_read_traffic.svh"
   `include "staged_rows.svh"
   `include "random_mix.svh"
+  `include "walk_access.svh"
+  `include "walk_kill_stall.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -340,7 +342,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[26] = '{
+  localparam string test_names[28] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -366,7 +368,9 @@ module erd_tb_top;
       "max_age_readback",
       "ref_read_traffic",
       "staged_rows",
-      "random_mix"
+      "random_mix",
+      "walk_access",
+      "walk_kill_stall"
   };
 
   // TEST SELECTION
@@ -575,9 +579,23 @@ module erd_tb_top;
     end
 
   initial
+    if (selected("walk_access")) begin
+      #0;
+      test_walk_access();
+      finish_test();
+    end
+
+  initial
     if (selected("random_mix")) begin
       #0;
       test_random_mix();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_kill_stall")) begin
+      #0;
+      test_walk_kill_stall();
       finish_test();
     end
 
