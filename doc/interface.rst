@@ -633,6 +633,12 @@ wrapping from the last set to set 0 when it is extended. Gate cancels leave in t
 visits that marked their entries. For one kill with no cancel reject during the walk, the gate
 cancels therefore leave in ascending order of the set index of their (session, client order id).
 
+The walker makes no visit before init is done, so the visits of a walk started by a kill during init
+begin in the first idle report slot after init. A state-table command takes an idle report slot
+ahead of a visit. A WRITE of an open-order entry during a walk replaces its flags too. A WRITE that
+clears cancel requested on an entry of a killed scope therefore lets a later visit of the same walk
+mark the entry again and send a second gate cancel for it.
+
 STATUS.walking is 1 from the cycle after a new kill until the walk has ended and every gate cancel
 it queued has been taken into the egress skid buffer. Gate cancels enter egress through the skid
 buffer, so with egress stalled the bit stays 1 while a cancel of the walk still waits for room there.
@@ -794,11 +800,11 @@ Configuration changes while trading are staged and committed together at an epoc
   0 and nothing drains, and is refused with SLVERR otherwise.
 - READ and WRITE of a state table are events of the sequence (see Event order). WRITE is allowed only
   while CONTROL.enable is 0. READ returns the current value including every earlier event.
-- A state-table command waits for a window whose report slot is idle. Reports and walker visits
-  come first, so the command is offered to the report slots of the 16 windows whose phase-0 cycle
-  comes after tw, the cycle in which its TABLE_COMMAND write is accepted (the later of the aw and w
-  handshakes). It takes the first of these slots in which no report arrived and the walker does not
-  visit. A command that takes the slot of window k receives its write response no later than the
+- A state-table command waits for a window whose report slot is idle. Reports come first, so the
+  command is offered to the report slots of the 16 windows whose phase-0 cycle comes after tw, the
+  cycle in which its TABLE_COMMAND write is accepted (the later of the aw and w handshakes). It takes
+  the first of these slots in which no report arrived, ahead of a walker visit that wants the same
+  slot, so its slot never depends on the walker or on egress. A command that takes the slot of window k receives its write response no later than the
   cycle after the last cycle of window k + 5. If none of the 16 slots is idle, the command gives
   SLVERR in the cycle after the last cycle of the 16th window, sets TABLE_STATUS.error and changes
   nothing, and a refused READ leaves TABLE_DATA unchanged. A command that takes the slot of the 16th

@@ -132,6 +132,7 @@ module erd_ingress
   lane_t                                report_w0_d;
   logic                                 report_w0_en;
   logic                                 report_lane_idle;
+  logic                                 report_slot_free;
   lane_t                                report_fill_record;
   lane_t                                report_w1_d;
   lane_t                                report_w1_q;
@@ -395,22 +396,25 @@ module erd_ingress
   end
 
   // REPORT-LANE FILL-INS
+  // A waiting table command goes ahead of a visit, so its slot depends only on report arrivals.
+  // Init owns every table slot, so no fill-in goes out before the streams open.
   assign report_lane_idle = report_w0_d.kind == EVENT_NONE;
-  assign ingress_kill_visit_taken = window_end_q && report_lane_idle && kill_ingress_visit_valid;
-  assign ingress_regs_access_taken = window_end_q && report_lane_idle && !kill_ingress_visit_valid
-      && regs_ingress_access_valid;
+  assign report_slot_free = window_end_q && report_lane_idle && regs_ingress_open_q;
+  assign ingress_regs_access_taken = report_slot_free && regs_ingress_access_valid;
+  assign ingress_kill_visit_taken = report_slot_free && kill_ingress_visit_valid
+      && !regs_ingress_access_valid;
 
   always_comb begin
     report_fill_record               = LANE_IDLE;
     report_fill_record.arrival_cycle = ingress_all_cycle_q;
     report_fill_record.tod           = tod_ns;
-    if (kill_ingress_visit_valid) begin
+    if (regs_ingress_access_valid) begin
+      report_fill_record.kind   = EVENT_ACCESS;
+      report_fill_record.access = regs_ingress_access;
+    end else begin
       report_fill_record.kind = EVENT_VISIT;
       report_fill_record.access.table_id = TABLE_OPEN_ORDER;
       report_fill_record.access.row = $bits(report_fill_record.access.row)'(kill_ingress_visit_set);
-    end else begin
-      report_fill_record.kind   = EVENT_ACCESS;
-      report_fill_record.access = regs_ingress_access;
     end
   end
 

@@ -387,16 +387,20 @@ module erd_ingress_chk
   // FILL-INS
   visit_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_kill_visit_taken |-> window_end && kill_ingress_visit_valid && !report_started_q
-      && !report_fire);
+      ingress_kill_visit_taken |-> window_end && kill_ingress_visit_valid
+      && !regs_ingress_access_valid && regs_ingress_open_q && !report_started_q && !report_fire);
   access_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_regs_access_taken |-> window_end && regs_ingress_access_valid
-      && !kill_ingress_visit_valid && !report_started_q && !report_fire);
+      ingress_regs_access_taken |-> window_end && regs_ingress_access_valid && regs_ingress_open_q
+      && !report_started_q && !report_fire);
+  access_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_end && regs_ingress_access_valid && regs_ingress_open_q && !report_started_q
+      && !report_fire |-> ingress_regs_access_taken);
   visit_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_end && kill_ingress_visit_valid && !report_started_q && !report_fire
-      |-> ingress_kill_visit_taken);
+      window_end && kill_ingress_visit_valid && !regs_ingress_access_valid && regs_ingress_open_q
+      && !report_started_q && !report_fire |-> ingress_kill_visit_taken);
   visit_record_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       visit_taken_q |-> ingress_all_report_w1.kind == EVENT_VISIT
