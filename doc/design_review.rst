@@ -12,6 +12,12 @@ with the later event seeing the earlier one's effect. That plan got the same kin
 rows RL1 to RL5 hold its findings. Rows DR1 and DR2 say how the round covers the cases they found in
 the earlier loop.
 
+Later, the order of a state-table command and a walker visit that want the same idle report slot
+was changed. Visits used to come first, and because the walker keeps launching visits to its current
+set while it holds credits, a command issued during a walk under any report load was refused at its
+bound. The change was first written as turn-taking between the two and reviewed in that form, and
+rows WA1 to WA3 hold the findings. After WA1 a waiting command simply goes ahead of a visit.
+
 .. list-table:: Findings
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -193,3 +199,32 @@ the earlier loop.
        fill, both in every arrangement), same_round_partial_fill_replace,
        same_round_full_fill_replace, pipeline_replace_then_fill; unit test exposure (fills under
        a pending replace up and down)
+   * - WA1
+     - With turn-taking, a visit wants a slot only while the walker holds a cancel-queue credit, and
+       credits return as egress takes gate cancels. A command then landed in a different window with
+       egress stalled than with egress free, so its response (OKAY or SLVERR) and the round it
+       applied in depended on egress backpressure.
+     - medium
+     - A waiting command takes the first idle report slot ahead of a visit, so its slot depends on
+       report arrivals only. One command waits at a time, so the walker loses at most one slot per
+       command.
+     - top test walk_access (commands during walks at full and partial report load complete in the
+       first idle slot); fill-in assertions in the ingress checker
+   * - WA2
+     - Software reads an open-order entry of a killed scope and writes it back, cancel requested 0,
+       while the walker is still visiting its set. A later visit marks the entry again and a second
+       gate cancel for the same client order id is sent. The outcome was not stated.
+     - low
+     - Stated in the specification: a WRITE replaces the flags too, so a later visit of the same walk
+       can mark the entry again. WRITE needs the gate disabled, so no verdict depends on it.
+     - top test walk_access (the write-back case)
+   * - WA3
+     - A kill during init (the kill pin held through reset) started a walk whose visits took idle
+       report slots while the init sequencer owned every table slot, so a visit could read a row
+       that init had not yet cleared.
+     - medium
+     - No visit or command takes a report slot before init is done. Commands were already refused
+       with SLVERR during init.
+     - top test kill_during_init (kill pin and kill register during init, a READ in the first cycle
+       after init)
+
