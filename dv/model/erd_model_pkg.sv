@@ -63,10 +63,7 @@ package erd_model_pkg;
     bit [7:0] session;
     bit [63:0] client_order_id;
     bit [31:0] sequence_number;
-    bit exact;  // 0 only where a walker mark may or may not have happened
-    bit [7:0] order_type;
-    bit [31:0] quantity;
-    bit [95:0] notional;
+    bit exact;  // 0 while the outcome waits on a walker mark that may not have happened
   } verdict_expect_t;
 
   typedef struct {
@@ -82,6 +79,8 @@ package erd_model_pkg;
     int unsigned allowed;
     int unsigned required;
   } gate_cancel_t;
+
+  typedef gate_cancel_t cancel_table_t[cancel_key_t];
 
   // INTERNAL RECORDS
   typedef enum int {
@@ -125,6 +124,7 @@ package erd_model_pkg;
     bit [11:0] address;
     bit [31:0] data;
     bit [1:0] response;
+    longint unsigned number;
   } call_t;
 
   typedef enum int {
@@ -269,7 +269,7 @@ package erd_model_pkg;
     order_entry_t orders[int unsigned];  // set x WAYS + way, valid entries only
     row_image_t order_invalid[int unsigned];  // rows written with valid 0
     bit order_stale[int unsigned];  // freed rows with unknown contents
-    bit mark_uncertain[int unsigned];
+    int unsigned mark_uncertain[int unsigned];  // gate cancels seen when the mark became open
     position_entry_t positions[int unsigned];
     row_image_t position_invalid[int unsigned];
     bit position_stale[int unsigned];
@@ -317,6 +317,20 @@ package erd_model_pkg;
     function erd_model_state clone();
       clone = new this;
     endfunction
+  endclass
+
+  // An order whose outcome turns on a walker mark that may not have happened. The model goes on as
+  // if the mark was made, and keeps the state before the order to take the other outcome.
+  class erd_model_branch;
+    bit [SEQUENCE_WIDTH-1:0] sequence_number;
+    int unsigned slot;
+    cancel_key_t key;
+    longint unsigned first_call;
+    int unsigned verdict_mark;  // pushes before the order
+    int unsigned audit_mark;
+    longint unsigned history_mark;
+    erd_model_state state;
+    cancel_table_t cancel_set;
   endclass
 
   class erd_ref_model;
@@ -376,6 +390,16 @@ package erd_model_pkg;
     protected gate_cancel_t cp_cancel_set[cancel_key_t];
     protected call_t cp_log[$];
     protected longint unsigned cp_max_config;
+    protected longint unsigned cp_first_call;
+
+    // OPEN WALKER MARKS
+    protected erd_model_branch branches[$];  // oldest first
+    protected call_t branch_log[$];  // every call since the oldest branch's order
+    protected call_t current_call;
+    protected longint unsigned call_count;
+    protected int unsigned verdicts_pushed;
+    protected int unsigned audits_pushed;
+    protected longint unsigned history_dropped;
 
     function new();
       invariant_errors = 0;
@@ -399,6 +423,12 @@ package erd_model_pkg;
       cp_valid = 1'b0;
       cp_log.delete();
       cp_cancel_set.delete();
+      branches.delete();
+      branch_log.delete();
+      call_count = 0;
+      verdicts_pushed = 0;
+      audits_pushed = 0;
+      history_dropped = 0;
       last_write_settles = 1'b0;
       call_cycle = 0;
       order_generation = 0;
@@ -418,6 +448,7 @@ package erd_model_pkg;
     // checked against every place in the sequence that it may take.
     function void start_history();
       keep_history = 1'b1;
+      history_dropped += history_arrival.size();
       history_arrival.delete();
       history_state.delete();
       history_arrival.push_back(call_cycle);
@@ -575,52 +606,33 @@ package erd_model_pkg;
       return st.mark_uncertain.exists(index);
     endfunction
 
-    // A verdict left open by a walker mark that may not have happened is settled by the gate's own
-    // answer, which comes 32 cycles after the order was applied here. Any reason but
-    // CANCEL_PENDING shows that the walker never marked the entry, so its flags are cleared and the
-    // order's own effect is applied now. Events on the same account in between were judged on the
-    // marked entry, which differs only in the flags unless the gate accepted a replace.
-    function void settle_open_verdict(verdict_expect_t expected, bit accept, bit [7:0] reason);
-      bit [SESSION_INDEX_WIDTH-1:0] session = expected.session[SESSION_INDEX_WIDTH-1:0];
-      int unsigned index;
-      order_entry_t entry;
-      bit [127:0] quantity_old, notional_old;
+    // Audit records must wait while this is 1, because later events may still be derived again.
+    function bit outcome_open();
+      return branches.size() != 0;
+    endfunction
 
-      if (expected.exact || (accept == expected.accept && reason == expected.reason)) return;
-      st.reason_counter[expected.reason[5:0]]--;
-      st.reason_counter[reason[5:0]]++;
-      if (expected.session >= SESSIONS || !find_order(session, expected.client_order_id, index))
-        return;
-      if (!st.mark_uncertain.exists(index)) return;
-      st.mark_uncertain.delete(index);
-      if (reason == REASON_CANCEL_PENDING) return;
-
-      entry = st.orders[index];
-      entry.cancel_requested = 1'b0;
-      entry.cancel_pending = 1'b0;
-      st.orders[index] = entry;
-      excuse_cancels(entry);
-      if (!accept) return;
-      if (expected.order_type == ORDER_CANCEL) begin
-        entry.cancel_pending = 1'b1;
-        st.orders[index] = entry;
-      end else if (expected.order_type == ORDER_REPLACE) begin
-        account_state_t state;
-        quantity_old = reserve_quantity(entry);
-        notional_old = reserve_notional(entry);
-        entry.replace_pending = 1'b1;
-        entry.requested.leaves = expected.quantity;
-        entry.requested.open_notional = expected.notional;
-        st.orders[index] = entry;
-        move_exposure(entry.account, entry.instrument, entry.side, longint'(reserve_quantity(entry
-                      )) - longint'(quantity_old), notional_old, reserve_notional(entry));
-        // The token the gate took; a refill clipped at the burst since then would hide it.
-        if (st.session_bucket[session].bucket_level >= ONE_TOKEN[47:0])
-          st.session_bucket[session].bucket_level -= ONE_TOKEN[47:0];
-        state = account_state_of(entry.account);
-        if (state.bucket_level >= ONE_TOKEN[47:0]) state.bucket_level -= ONE_TOKEN[47:0];
-        st.account_state[entry.account] = state;
+    // Takes the gate's answer to the order at the head of verdict_q, whose outcome turns on an open
+    // walker mark. An answer other than the marked outcome selects the unmarked one, which is then
+    // derived again with every event after it and compared like any other verdict. Returns 1 when
+    // the gate showed no mark.
+    function bit settle_open_verdict(longint unsigned now, bit accept, bit [7:0] reason);
+      int position = -1;
+      if (verdict_q.size() == 0 || verdict_q[0].exact) return 1'b0;
+      foreach (branches[i]) begin
+        if (branches[i].sequence_number == verdict_q[0].sequence_number) position = i;
       end
+      if (position < 0) begin
+        count_error($sformatf(
+                    "no open branch for the verdict of order %0d", verdict_q[0].sequence_number));
+        verdict_q[0].exact = 1'b1;
+        return 1'b0;
+      end
+      if (accept == verdict_q[0].accept && reason == verdict_q[0].reason) begin
+        keep_mark(branches[position].slot, branches[position].key);
+        return 1'b0;
+      end
+      take_unmarked(position, now);
+      return 1'b1;
     endfunction
 
     // API: GATE CANCELS
@@ -629,6 +641,7 @@ package erd_model_pkg;
     function bit gate_cancel_seen(bit [255:0] beat0, bit [255:0] beat1, bit [32:0] tuser);
       cancel_key_t key = {beat0[28:24], beat0[127:64]};
       bit ok = tuser[0] && tuser[32:1] == gate_cancel_next && beat1 == '0;
+      int unsigned index;
       scan_now();
       gate_cancel_next++;
       if (!cancel_set.exists(key)) ok = 1'b0;
@@ -636,6 +649,16 @@ package erd_model_pkg;
         ok = 1'b0;
       end
       cancel_seen[key] = seen_count(key) + 1;
+
+      // A cancel seen after the kill was cleared comes from a mark made before the clear.
+      if (find_order(
+              beat0[28:24], beat0[127:64], index
+          ) && st.mark_uncertain.exists(
+              index
+          ) && seen_count(
+              key
+          ) > st.mark_uncertain[index])
+        keep_mark(index, key);
       return ok;
     endfunction
 
@@ -810,6 +833,7 @@ package erd_model_pkg;
       call.address = '0;
       call.data = '0;
       call.response = '0;
+      call.number = 0;
       return call;
     endfunction
 
@@ -837,7 +861,11 @@ package erd_model_pkg;
 
     protected function void track_call(call_t call, bit is_event, longint unsigned config_read);
       if (replaying) return;
+      call.number  = call_count++;
+      current_call = call;
+      if (branches.size() != 0) branch_log.push_back(call);
       if (is_event && !cp_valid && config_read > known_until + 1) begin
+        cp_first_call = call.number;
         cp_state = st.clone();
         cp_verdicts = 0;
         cp_audits = 0;
@@ -862,17 +890,17 @@ package erd_model_pkg;
         $error("model: expectations of a replayed window were consumed before the COMMIT at %0d",
                now);
       end
-      repeat (cp_verdicts) if (verdict_q.size() != 0) void'(verdict_q.pop_back());
-      repeat (cp_audits) begin
-        if (audit_q.size() == 0) break;
-        void'(audit_q.pop_back());
-        void'(audit_exact_q.pop_back());
-      end
-      cp_verdicts = 0;
-      cp_audits = 0;
+      take_back(cp_verdicts, cp_audits);
       cancel_set = cp_cancel_set;
       st = cp_state.clone();
       st.foreknown.push_back(commit);
+
+      // Branches opened since the checkpoint are opened again by the replay if they still apply.
+      while (branches.size() != 0 && branches[$].first_call >= cp_first_call)
+      void'(branches.pop_back());
+      foreach (branches[i]) branches[i].state.foreknown.push_back(commit);
+      trim_branch_log(cp_first_call);
+
       replaying = 1'b1;
       foreach (log[i]) replay(log[i]);
       replaying = 1'b0;
@@ -881,6 +909,7 @@ package erd_model_pkg;
 
       // The kept states of the replayed events are stale, so the history starts again here.
       if (keep_history) begin
+        history_dropped += history_arrival.size();
         history_arrival.delete();
         history_state.delete();
         history_arrival.push_back(now);
@@ -888,8 +917,169 @@ package erd_model_pkg;
       end
     endfunction
 
+    // Pops the newest expectations, which the testbench has not reached yet.
+    protected function void take_back(int unsigned verdicts, int unsigned audits);
+      repeat (verdicts) begin
+        if (verdict_q.size() == 0) break;
+        void'(verdict_q.pop_back());
+        verdicts_pushed--;
+      end
+      repeat (audits) begin
+        if (audit_q.size() == 0) break;
+        void'(audit_q.pop_back());
+        void'(audit_exact_q.pop_back());
+        audits_pushed--;
+      end
+      cp_verdicts = cp_verdicts > verdicts ? cp_verdicts - verdicts : 0;
+      cp_audits   = cp_audits > audits ? cp_audits - audits : 0;
+    endfunction
+
+    // Keeps the calls before `first`, and none once no branch is open.
+    protected function void trim_branch_log(longint unsigned first);
+      if (branches.size() == 0) begin
+        branch_log.delete();
+        return;
+      end
+      while (branch_log.size() != 0 && branch_log[$].number >= first) void'(branch_log.pop_back());
+      while (branch_log.size() != 0 && branch_log[0].number < branches[0].first_call)
+      void'(branch_log.pop_front());
+    endfunction
+
+    // WALKER MARK BRANCHES
+
+    protected function bit branch_on(int unsigned slot, cancel_key_t key);
+      foreach (branches[i]) if (branches[i].slot == slot && branches[i].key == key) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    protected function void open_branch(erd_model_state prior, cancel_table_t cancels,
+                                        bit [SEQUENCE_WIDTH-1:0] sequence_number, int unsigned slot,
+                                        cancel_key_t key);
+      erd_model_branch branch = new();
+      branch.sequence_number = sequence_number;
+      branch.slot = slot;
+      branch.key = key;
+      branch.first_call = current_call.number;
+      branch.verdict_mark = verdicts_pushed;
+      branch.audit_mark = audits_pushed;
+      branch.history_mark = history_dropped + history_arrival.size();
+      branch.state = prior;
+      branch.cancel_set = cancels;
+      if (branches.size() == 0) begin
+        branch_log.delete();
+        branch_log.push_back(current_call);
+      end
+      branches.push_back(branch);
+    endfunction
+
+    // Settles an open mark in one copy of the state. With the mark made, its gate cancel is
+    // required, and without it no further cancel is allowed.
+    protected function void settle_mark(erd_model_state state, ref cancel_table_t cancels,
+                                        input int unsigned slot, input cancel_key_t key,
+                                        input bit marked);
+      int unsigned  seen;
+      order_entry_t entry;
+      if (!state.mark_uncertain.exists(slot) || !state.orders.exists(slot)) return;
+      entry = state.orders[slot];
+      if ({entry.session, entry.client_order_id} != key) return;
+      seen = state.mark_uncertain[slot];
+      state.mark_uncertain.delete(slot);
+      if (!marked) begin
+        entry.cancel_requested = 1'b0;
+        entry.cancel_pending = 1'b0;
+        state.orders[slot] = entry;
+      end
+      if (!cancels.exists(key)) return;
+      if (marked && cancels[key].required < seen + 1) cancels[key].required = seen + 1;
+      if (!marked) begin
+        cancels[key].allowed = seen;
+        if (cancels[key].required > seen) cancels[key].required = seen;
+      end
+    endfunction
+
+    protected function void settle_everywhere(int unsigned slot, cancel_key_t key, bit marked);
+      settle_mark(st, cancel_set, slot, key, marked);
+      foreach (branches[i])
+      settle_mark(branches[i].state, branches[i].cancel_set, slot, key, marked);
+      if (cp_valid) settle_mark(cp_state, cp_cancel_set, slot, key, marked);
+    endfunction
+
+    // The mark was made, which is what the model assumed, so only its branch is closed.
+    protected function void keep_mark(int unsigned slot, cancel_key_t key);
+      for (int i = int'(branches.size()) - 1; i >= 0; i--) begin
+        if (branches[i].slot != slot || branches[i].key != key) continue;
+        foreach (verdict_q[j]) begin
+          if (verdict_q[j].sequence_number == branches[i].sequence_number)
+            verdict_q[j].exact = 1'b1;
+        end
+        branches.delete(i);
+      end
+      settle_everywhere(slot, key, 1'b1);
+      trim_branch_log(call_count);
+    endfunction
+
+    // The mark was not made. The state before the order is taken back, the entry loses its flags,
+    // and every call since is applied again. Branches opened after this one open again where the
+    // replay still meets an open mark.
+    protected function void take_unmarked(int position, longint unsigned now);
+      erd_model_branch branch = branches[position];
+      call_t log[$];
+      bit write_exact = last_write_exact;
+      bit cp_inside = cp_valid && cp_first_call >= branch.first_call;
+
+      foreach (branch_log[i])
+      if (branch_log[i].number >= branch.first_call) log.push_back(branch_log[i]);
+      while (branches.size() > position) void'(branches.pop_back());
+      trim_branch_log(branch.first_call);
+      foreach (branches[i])
+      settle_mark(branches[i].state, branches[i].cancel_set, branch.slot, branch.key, 1'b0);
+      if (cp_valid && !cp_inside)
+        settle_mark(cp_state, cp_cancel_set, branch.slot, branch.key, 1'b0);
+      take_back(verdicts_pushed - branch.verdict_mark, audits_pushed - branch.audit_mark);
+      st = branch.state.clone();
+      cancel_set = branch.cancel_set;
+      settle_mark(st, cancel_set, branch.slot, branch.key, 1'b0);
+      while (history_arrival.size() != 0 &&
+             history_dropped + history_arrival.size() > branch.history_mark) begin
+        void'(history_arrival.pop_back());
+        void'(history_state.pop_back());
+      end
+
+      replaying = 1'b1;
+      foreach (log[i]) begin
+        if (cp_inside && log[i].number == cp_first_call) begin
+          cp_state = st.clone();
+          cp_cancel_set = cancel_set;
+          cp_verdicts = 0;
+          cp_audits = 0;
+        end
+        replay(log[i]);
+        if (keep_history && log[i].kind inside {CALL_WRITE, CALL_REPORT, CALL_ORDER}) begin
+          history_arrival.push_back(log[i].cycle);
+          history_state.push_back(st.clone());
+        end
+      end
+      replaying = 1'b0;
+      apply_time(now);
+      last_write_exact = write_exact;
+
+      if (seen_count(
+              branch.key
+          ) > (cancel_set.exists(
+              branch.key
+          ) ? cancel_set[branch.key].allowed : 0))
+        count_error($sformatf(
+                    "session %0d id %016h had a gate cancel, but its order %0d showed no mark",
+                    branch.key[COID_WIDTH+:SESSION_INDEX_WIDTH],
+                    branch.key[COID_WIDTH-1:0],
+                    branch.sequence_number
+                    ));
+    endfunction
+
     protected function void replay(call_t call);
       bit [1:0] response;
+      current_call = call;
+      if (branches.size() != 0) branch_log.push_back(call);
       case (call.kind)
         CALL_WRITE: begin
           begin_call(call.cycle, SLOT_WRITE);
@@ -1326,6 +1516,20 @@ package erd_model_pkg;
       account_state_t  account_state;
       audit_record_t   record;
       verdict_expect_t verdict;
+      erd_model_state  prior;
+      cancel_table_t   cancels_before;
+
+      // A cancel or replace of an entry whose mark is open may open a branch here.
+      if (head.order_type != ORDER_NEW && find_order(
+              session, head.client_order_id, match_index
+          ) && st.mark_uncertain.exists(
+              match_index
+          ) && !branch_on(
+              match_index, {session, head.client_order_id}
+          )) begin
+        prior = st.clone();
+        cancels_before = cancel_set;
+      end
 
       // DECODE
       st.order_sequence++;
@@ -1429,7 +1633,6 @@ package erd_model_pkg;
         check_credit   = is_new || (is_replace && delta_notional != '0);
         // A replace moves the exposure of the entry it names, so its side is the entry's.
         exposure_sell  = is_new ? sell : entry.side;
-        if (!is_new && match_found && st.mark_uncertain.exists(match_index)) exact = 1'b0;
 
         if (is_new && match_found) reason = REASON_DUPLICATE;
         else if (!is_new && (!match_found || entry.account != head.account ||
@@ -1468,6 +1671,13 @@ package erd_model_pkg;
         end
       end
       accept = reason == REASON_NONE;
+
+      // The marked entry gives CANCEL_PENDING, and only that reason differs without the mark.
+      if (prior != null && reason == REASON_CANCEL_PENDING) begin
+        exact = 1'b0;
+        open_branch(prior, cancels_before, sequence_number, match_index, {
+                    session, head.client_order_id});
+      end
 
       // FIGURES BEFORE
       // A cancel or replace that names its entry shows the entry's side, any other order its own.
@@ -1529,10 +1739,8 @@ package erd_model_pkg;
       verdict.client_order_id = head.client_order_id;
       verdict.sequence_number = sequence_number;
       verdict.exact = exact;
-      verdict.order_type = head.order_type;
-      verdict.quantity = tail.quantity;
-      verdict.notional = notional[95:0];
       verdict_q.push_back(verdict);
+      verdicts_pushed++;
       if (cp_valid) cp_verdicts++;
       record.kind = AUDIT_VERDICT;
       record.reason = reason;
@@ -1544,9 +1752,7 @@ package erd_model_pkg;
       record.sequence_number = sequence_number;
       record.epoch = epoch_at(config_read) [7:0];
       record.timestamp = tod;
-      audit_q.push_back(record);
-      audit_exact_q.push_back(exact);
-      if (cp_valid) cp_audits++;
+      push_audit(record);
 
       // INVARIANTS
       if (accept && !is_cancel) begin
@@ -1650,9 +1856,11 @@ package erd_model_pkg;
       check_position_ledger(fields.account, fields.instrument);
     endfunction
 
+    // Records are judged only once no outcome is open, so every one is exact.
     protected function void push_audit(audit_record_t record);
       audit_q.push_back(record);
       audit_exact_q.push_back(1'b1);
+      audits_pushed++;
       if (cp_valid) cp_audits++;
     endfunction
 
@@ -1947,7 +2155,7 @@ package erd_model_pkg;
         cancel_key_t  key = {entry.session, entry.client_order_id};
         if (!entry.cancel_requested || covered(entry) || !cancel_set.exists(key)) continue;
         if (seen_count(key) >= cancel_set[key].allowed) continue;
-        st.mark_uncertain[index] = 1'b1;
+        st.mark_uncertain[index] = seen_count(key);
         cancel_set[key].required = seen_count(key);
       end
     endfunction
@@ -2318,7 +2526,8 @@ package erd_model_pkg;
         else st.order_invalid.delete(slot);
         if (access_before.order_stale.exists(slot)) st.order_stale[slot] = 1'b1;
         else st.order_stale.delete(slot);
-        if (access_before.mark_uncertain.exists(slot)) st.mark_uncertain[slot] = 1'b1;
+        if (access_before.mark_uncertain.exists(slot))
+          st.mark_uncertain[slot] = access_before.mark_uncertain[slot];
         else st.mark_uncertain.delete(slot);
       end else if (access_table == TABLE_POSITION) begin
         if (access_before.positions.exists(slot))
@@ -2376,6 +2585,7 @@ package erd_model_pkg;
       while (history_arrival.size() > 1 && history_arrival[1] < horizon) begin
         void'(history_arrival.pop_front());
         void'(history_state.pop_front());
+        history_dropped++;
       end
     endfunction
 

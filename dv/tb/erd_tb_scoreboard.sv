@@ -44,6 +44,7 @@ module erd_tb_scoreboard
   cancel_key_t egress_cancel_key[int unsigned];  // by gate cancel sequence number
 
   // AUDIT RECORD ASSEMBLY
+  localparam int unsigned AUDIT_BITS = 2 * BEAT_WIDTH;
   bit audit_mid;
   logic [BEAT_WIDTH-1:0] audit_beat0;
   bit audit_hold;
@@ -51,6 +52,7 @@ module erd_tb_scoreboard
   bit audit_backpressured;  // any cycle with tvalid high and tready low since reset
   bit cancel_gap_since_record;  // a gate cancel record with gap set came after the last record
   cancel_key_t audit_cancel_key[int unsigned];
+  logic [AUDIT_BITS:0] audit_waiting[$];  // {backpressured, record} held while an outcome is open
 
   int unsigned gate_cancel_sets[$];  // set index of every gate cancel, in egress order
   order_beat0_t order_heads[int unsigned];  // by order sequence number, for messages
@@ -66,6 +68,7 @@ module erd_tb_scoreboard
     next_cancel_sequence = 0;
     egress_cancel_key.delete();
     audit_cancel_key.delete();
+    audit_waiting.delete();
     gate_cancel_sets.delete();
     response_shown = 1'b0;
     order_heads.delete();
@@ -121,13 +124,17 @@ module erd_tb_scoreboard
                  ));
         return;
       end
-      if ((model.verdict_q[0].exact && (verdict_accept !== model.verdict_q[0].accept ||
-                                        verdict_reason !== model.verdict_q[0].reason)) ||
+      if (!model.verdict_q[0].exact && model.settle_open_verdict(
+              cycle, verdict_accept === 1'b1, verdict_reason
+          ))
+        tb_debug($sformatf("order %0d met no walker mark", verdict_sequence));
+      if (verdict_accept !== model.verdict_q[0].accept ||
+          verdict_reason !== model.verdict_q[0].reason ||
           verdict_session !== model.verdict_q[0].session ||
           verdict_client_order_id !== model.verdict_q[0].client_order_id ||
           verdict_sequence !== model.verdict_q[0].sequence_number)
         tb_error($sformatf(
-                 "verdict mismatch\n  seen     %s\n  expected %s%s",
+                 "verdict mismatch\n  seen     %s\n  expected %s",
                  verdict_text(
                      verdict_accept,
                      verdict_reason,
@@ -141,24 +148,9 @@ module erd_tb_scoreboard
                      model.verdict_q[0].session,
                      model.verdict_q[0].client_order_id,
                      model.verdict_q[0].sequence_number
-                 ),
-                 model.verdict_q[0].exact ? "" : " (outcome open)"
+                 )
                  ));
-      else if (!model.verdict_q[0].exact) begin
-        if (verdict_accept !== model.verdict_q[0].accept ||
-            verdict_reason !== model.verdict_q[0].reason)
-          tb_note($sformatf(
-                  "open outcome settled by the gate: %s",
-                  verdict_text(
-                      verdict_accept,
-                      verdict_reason,
-                      verdict_session,
-                      verdict_client_order_id,
-                      verdict_sequence
-                  )
-                  ));
-        model.settle_open_verdict(model.verdict_q[0], verdict_accept, verdict_reason);
-      end else
+      else
         tb_debug($sformatf(
                  "verdict %s",
                  verdict_text(
@@ -370,7 +362,7 @@ module erd_tb_scoreboard
                ));
   endfunction
 
-  function automatic void check_audit_record(audit_record_t record);
+  function automatic void check_audit_record(audit_record_t record, bit backpressured);
     int match;
     audit_records_seen++;
     if (record.kind == AUDIT_CANCEL) begin
@@ -383,7 +375,7 @@ module erd_tb_scoreboard
     end
 
     match = -1;
-    if (!audit_backpressured) begin
+    if (!backpressured) begin
       if (model.audit_q.size() != 0) match = 0;
     end else begin
       for (int index = 0; index < model.audit_q.size(); index++) begin
@@ -442,7 +434,7 @@ module erd_tb_scoreboard
                  ));
       audit_records_missing += match;
     end else if (record.gap) begin
-      if (!audit_backpressured) tb_error($sformatf("gap without a drop: %s", audit_text(record)));
+      if (!backpressured) tb_error($sformatf("gap without a drop: %s", audit_text(record)));
       else audit_unexplained_gaps++;
     end
     for (int index = 0; index <= match; index++) begin
@@ -466,8 +458,18 @@ module erd_tb_scoreboard
       audit_mid   = 1'b1;
     end else begin
       if (!m_audit_tlast) tb_error("audit record longer than two beats");
-      check_audit_record({m_audit_tdata, audit_beat0});
+      audit_waiting.push_back({audit_backpressured, m_audit_tdata, audit_beat0});
       audit_mid = 1'b0;
+    end
+  endfunction
+
+  // The model may still derive a record again while an order's walker mark is open, so records
+  // wait in arrival order until the gate's verdict has settled it.
+  function automatic void check_waiting_audit();
+    logic [AUDIT_BITS:0] waiting;
+    while (audit_waiting.size() != 0 && !model.outcome_open()) begin
+      waiting = audit_waiting.pop_front();
+      check_audit_record(waiting[AUDIT_BITS-1:0], waiting[AUDIT_BITS]);
     end
   endfunction
 
@@ -561,6 +563,7 @@ module erd_tb_scoreboard
         check_verdict();
         watch_egress();
         watch_audit();
+        check_waiting_audit();
         watch_axil();
       end
     end
