@@ -126,6 +126,24 @@ Tests
      - Every reference price row read six times through the table window while an order arrives in
        every window, with collars of three ticks, orders on both sides of them and feed beats on
        half of the instruments
+   * - register_readback
+     - CONTROL, the kill registers, TABLE_SELECT, TABLE_ROW and the session words written and read
+       back, with the unmapped fourth word of a session block, then orders to show nothing stayed set
+   * - reference_ignored
+     - Reference beats with a wrong kind, an instrument out of range and an out-of-range clear, each
+       followed by orders that a narrow collar would reject had the beat been applied
+   * - reference_forward
+     - A reference update from 2 cycles after to 12 cycles before an order of its instrument, on a
+       collar that rejects the order only against the new reference
+   * - bucket_one_short
+     - Session and account buckets with a rate of 2^32 - 1 and a burst of one token, refilled for
+       1 ns from empty, so an order finds one fraction unit less than a token
+   * - state_write_traffic
+     - Every open-order and position row in use rewritten with its own image while the gate is
+       disabled and an order arrives at phase 3 of every window, then read back unchanged
+   * - commit_staged_traffic
+     - A COMMIT of a full staging bank that holds the traded instruments, under an order at phase 3
+       and a report in every window, so orders and reports read staged rows while the bank drains
 
 Requirements and coverage
 -------------------------
@@ -166,7 +184,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - cover_report_framing, cover_report_bad_field
    * - S5
      - Reference price: an order sees updates of earlier cycles only, clear flag, ignored beats
-     - static_checks, latency_random, random_full, ref_read_traffic
+     - static_checks, latency_random, random_full, ref_read_traffic, reference_ignored,
+       reference_forward
      - cover_reference_with_order, cover_reference_before_order, cover_reference_clear,
        cover_reference_ignored, cover_reason_ref_missing, cover_reason_ref_stale
    * - S6
@@ -214,7 +233,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_reason_credit_limit
    * - S13
      - Token buckets per session and account, exact fixed-point refill, step back refills nothing
-     - buckets
+     - buckets, bucket_one_short
      - cover_session_bucket_one_token, cover_session_bucket_one_short,
        cover_session_bucket_at_burst, cover_account_bucket_one_token,
        cover_account_bucket_one_short, cover_refill_across_wrap, cover_refill_step_back,
@@ -232,15 +251,16 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        wait for egress
      - kill, walker_stall, walker_order, random_full
      - cover_walker_mark, cover_walker_rewalk, cover_kill_during_walk,
-       cover_kill_cleared_during_walk, cover_walker_visit_with_order, cover_audit_gate_cancel
+       cover_kill_cleared_during_walk, cover_walker_visit_with_order, cover_audit_gate_cancel,
+       cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk
    * - S16
      - Registers and counters, refused commands with SLVERR
-     - smoke (final checks), commit, max_age_readback
+     - smoke (final checks), commit, max_age_readback, register_readback
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary, drain, staging bank of 64 rows, reads through the banks,
        state table accesses as events
-     - commit
+     - commit, commit_staged_traffic
      - cover_commit_between_orders, cover_config_read_draining, cover_staging_bank_full,
        cover_verdict_at_commit, cover_access_with_order
    * - S18
@@ -253,8 +273,9 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        response by the cycle after the fifth window past it, SLVERR with TABLE_STATUS.error and no
        change in the cycle after the 16th, reports never slowed, and a READ value the row held
        where the access was placed
-     - access_bound, state_read_traffic, commit
-     - cover_access_with_order, cover_write_refused
+     - access_bound, state_read_traffic, state_write_traffic, commit
+     - cover_access_with_order, cover_access_waited, cover_access_last_window,
+       cover_access_refused_at_bound, cover_write_refused
 
 .. list-table:: Targets, acceptance invariants and corner cases
    :header-rows: 1
@@ -417,6 +438,13 @@ there breaks the coverage build, which is intended.
      - an exchange reject of a cancel asks the walker for another lap
    * - cover_walker_visit_with_order
      - a walker visit and an order share a window
+   * - cover_walk_marks_two_sets
+     - a walker visit marks an entry in another set than the first mark of its walk
+   * - cover_walk_return_after_kill
+     - after a kill during the walk, a visit marks an entry in a lower set than the walk's last mark
+   * - cover_gate_cancel_stalled_walk
+     - during a walk, a gate cancel waits for the skid buffer while egress holds a beat without
+       ready
    * - cover_session_bucket_one_token
      - a new order or replace finds exactly one token in its session bucket after the refill
    * - cover_session_bucket_one_short
@@ -441,6 +469,12 @@ there breaks the coverage build, which is intended.
      - an AXI4-Lite write is answered with SLVERR
    * - cover_access_with_order
      - a state table access and an order share a window
+   * - cover_access_waited
+     - a state table access takes a report slot after at least one window refused it
+   * - cover_access_last_window
+     - a state table access takes the report slot of its 16th window
+   * - cover_access_refused_at_bound
+     - a state table access is refused in its 16th window and stops waiting
    * - cover_audit_drop
      - an audit record is dropped
    * - cover_audit_gap
@@ -461,8 +495,9 @@ Coverage measurement
 
 ``make coverage`` builds the testbench of ``make top-test`` again with ``--coverage-line`` and
 ``--coverage-user`` (the cover files come in with ``dv/checkers/checkers.f``), runs every line of
-``dv/tests/test_list`` on it with its own seed, and merges the data files of the passing runs with ``verilator_coverage``. A run that fails
-is not counted, and the target fails while any run not marked known fails.
+``dv/tests/test_list`` on it with its own seed, and merges the data files of the passing runs with
+``verilator_coverage``. A run that fails is not counted, and the target fails while any run not
+marked known fails.
 
 Only points in ``rtl/`` are counted. The testbench, the checkers, the model and the RAM models in
 ``dv/`` are left out. The figures are counted as follows.
@@ -496,11 +531,12 @@ exclusion is listed here with its reason.
 
    * - Lines
      - Reason
-   * - ``erd_audit.sv`` 59 to 60 (``counter_slot``)
+   * - ``erd_audit_counters.sv`` 34 to 35 (``word_of``)
      - Constant function. It is called only in localparam declarations, so it runs during
        elaboration and never in simulation.
-   * - ``erd_check_eval.sv`` 50 to 51 (``flag_set``)
-     - Constant function, as above
+   * - ``erd_check_eval.sv`` 57 to 58 (``flag_set``)
+     - Constant function, as above. The ``flag_of`` it calls is also used at run time and stays
+       counted.
    * - ``erd_dadda_tree.sv`` 12 to 30 (``dadda_target``, ``level_count``, ``height_after``)
      - Constant functions that size the tree, as above
    * - ``erd_notional_mul.sv`` 85 to 102 (``scale_term_count``, ``scale_term_shift``)
@@ -508,15 +544,18 @@ exclusion is listed here with its reason.
    * - ``erd_regs.sv`` 455 (``default`` of the engine case)
      - The engine register is reset to IDLE and only ever loaded with one of its five named states,
        so the default arm cannot be reached.
+   * - ``erd_product_chain.sv`` 51 (``single_issue``)
+     - The single-product input is tied to 0 in the order, report and lot chains, so the arm cannot
+       be reached there. The exclusion is by line, so it also drops the tick chain's points for this
+       line, which are hit (the collar products).
 
 Results
 -------
 
-We ran ``make coverage`` once the top-level suite ran. The test list then held 20 runs. Eighteen
-passed and were measured (smoke, latency_random, skid_backpressure, reset_traffic and kill with two
-seeds each, and full_rate, framing, framing_one_beat, static_checks, reports, exposure, buckets and
-audit_stall with one). The runs of commit and random_full failed, are marked known and are not
-counted.
+We ran ``make coverage`` on the current round loop with 117 runs in the test list. All of them
+passed and were measured. The target passed. It took 15 minutes at ``JOBS=2`` on a shared machine:
+about 5 minutes for the build, 10 minutes for the runs (1,184 s of simulation in all, the longest
+run 35 s) and a few seconds for the report.
 
 .. list-table:: Measured coverage
    :header-rows: 1
@@ -528,23 +567,22 @@ counted.
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 1,945
-     - 2,006
-     - 97.0%
+     - 2,625
+     - 2,626
+     - 100.0%
      - 90%
    * - Branches in ``rtl/``
-     - 1,109
-     - 1,171
-     - 94.7%
+     - 1,266
+     - 1,278
+     - 99.1%
      - 90%
    * - Cover points
-     - 94
-     - 103
-     - 9 never hit
+     - 109
+     - 109
+     - all hit
      - all hit
 
-The line and branch targets are met, and ``make coverage`` fails on the 9 cover points. Every unit
-not at 100% is listed below with what its uncovered code needs.
+Every unit not at 100% is listed below with what its uncovered code needs.
 
 .. list-table:: Units below 100%
    :header-rows: 1
@@ -554,77 +592,32 @@ not at 100% is listed below with what its uncovered code needs.
      - Lines
      - Branches
      - Uncovered
-   * - ``erd_regs.sv``
-     - 184/210
-     - 98/118
-     - Reads of CONTROL, the kill registers, REF_MAX_AGE, TABLE_SELECT, TABLE_ROW, TABLE_STATUS and
-       the session words. TABLE_SELECT set to 4 or to the unused ids 6 and 7. READ of a
-       configuration table, WRITE of a state table, and a write with ``wstrb[0]`` low.
-   * - ``erd_ref_tables.sv``
-     - 150/174
-     - 73/92
-     - STAGE commands, the drainer, register reads and order reads of a staged row, READ of the
-       account table
-   * - ``erd_staging_bank.sv``
-     - 18/20
-     - 8/11
-     - Inserting and removing staged rows
    * - ``erd_order_apply.sv``
-     - 70/76
-     - 22/26
-     - READ and WRITE of the open-order table through the report lane
-   * - ``erd_position_table.sv``
-     - 118/118
-     - 46/48
-     - An access that names its way (state table access to positions)
-   * - ``erd_exposure.sv``
-     - 158/160
-     - 76/78
-     - WRITE and READ of a position row through the table window
-   * - ``erd_exposure_update.sv``
-     - 26/26
-     - 16/22
-     - Open quantity clamped below 0 or above 48 bits, net clamped past 48 bits, open notional
-       clamped below 0 (reachable with rows written through the table window)
+     - 97/97
+     - 56/58
+     - Lines 123 and 125: a walker visit in the window of an accepted client cancel of the entry
+       that the visit would mark, so that the visit marks the set's second candidate. The cancel
+       must arrive before the kill of its account takes effect, in the window its set is visited.
    * - ``erd_exposure_figures.sv``
      - 14/14
      - 14/16
-     - An audit figure clamped at the negative limit
-   * - ``erd_report_proc.sv``
-     - 55/55
-     - 24/25
-     - An exchange reject whose request field is above 2
-   * - ``erd_order_table.sv``, ``erd_token_buckets.sv``
-     - 145/146, 92/92
-     - 85/86, 52/54
+     - Line 95: a worst-case position figure clamped at the negative limit, which needs a position
+       or open quantity near the 48-bit limit (only reachable with rows written through the table
+       window)
+   * - ``erd_order_table.sv``
+     - 184/185
+     - 54/57
+     - Line 663: the final ``else`` of the lane loop, where every port is the order slot or the
+       report slot, so it cannot be reached. Lines 87 and 93: taken, not counted (see below).
+   * - ``erd_exposure.sv``, ``erd_order_resolve.sv``
+     - 169/169, 44/44
+     - 43/45, 15/18
      - Taken, but not counted by the tool (see below)
 
 Verilator 5.052 never counts an ``if`` arm whose body is a bare ``return``, because the arm's
-counter is placed after the return. We reproduced this on a four-line function. We keep such arms in
-the count as uncovered rather than exclude them. The ``else`` counts show that the arms at
-``erd_order_table.sv`` 100, ``erd_token_buckets.sv`` 62 and 63 and the positive clamp at
-``erd_exposure_figures.sv`` 95 were taken, while the clamps at ``erd_exposure_update.sv`` 123, 124 and
-132 were not.
-
-.. list-table:: Cover points never hit
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Cover point
-     - Stimulus that reaches it
-   * - cover_access_with_order
-     - A TABLE_COMMAND READ of the position or open-order table while orders flow
-   * - cover_session_bucket_one_short, cover_account_bucket_one_short
-     - An order whose bucket refills to exactly 2^32 - 1, for example an empty bucket with a rate
-       of 0xFFFFFFFF and 1 ns elapsed
-   * - cover_commit_between_orders, cover_verdict_at_commit
-     - A COMMIT accepted while orders arrive in every window (the commit test, which fails at
-       present, is meant to do this)
-   * - cover_config_read_draining
-     - Orders sent while STATUS.draining is 1, after staging many rows and a COMMIT
-   * - cover_staging_bank_full
-     - A 65th distinct row staged into one bank
-   * - cover_gate_cancel_waiting
-     - A kill of an account with several open orders while egress is stalled
-   * - cover_reference_ignored
-     - A reference beat with a kind other than 0x50 or an instrument of 256 or more
+counter is placed after the return. We keep such arms in the count as uncovered rather than exclude
+them. They are ``erd_exposure.sv`` 98 and 107, ``erd_order_resolve.sv`` 105 to 107 and
+``erd_order_table.sv`` 87 and 93 (with the return on line 94). The count of each function's block
+less the count of the arm's ``else`` gives the times the arm was taken, and it is above zero for
+every one of them. The ``if`` arm at ``erd_exposure_figures.sv`` 95 is the same case. It was taken
+only for the positive clamp.

@@ -48,6 +48,8 @@ bind erd_gate erd_cover u_erd_cover (
     .otable_kill_visit_mark_l5 (otable_kill_visit_mark_l5),
     .otable_kill_rewalk_l5     (otable_kill_rewalk_l5),
     .regs_ingress_open_q       (regs_ingress_open_q),
+    .regs_ingress_access_valid (regs_ingress_access_valid),
+    .ingress_regs_access_taken (ingress_regs_access_taken),
     .regs_all_epoch_q          (regs_all_epoch_q),
     .regs_tables_request       (regs_tables_request),
     .tables_regs_response      (tables_regs_response),

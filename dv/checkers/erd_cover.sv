@@ -2,7 +2,8 @@ module erd_cover
   import erd_pkg::*;
 #(
     localparam int SKID_COUNT_WIDTH = $clog2(SKID_DEPTH) + 1,
-    localparam int LEVEL_SUM_WIDTH  = TOKEN_WIDTH + 2
+    localparam int LEVEL_SUM_WIDTH  = TOKEN_WIDTH + 2,
+    localparam int REFUSAL_WIDTH    = $clog2(ACCESS_WAIT_WINDOWS) + 1
 ) (
     // verilator lint_off UNUSEDSIGNAL  // each cover reads only a few fields of a record
     input logic                 clk,
@@ -62,6 +63,8 @@ module erd_cover
 
     // CONTROL
     input logic                              regs_ingress_open_q,
+    input logic                              regs_ingress_access_valid,
+    input logic                              ingress_regs_access_taken,
     input logic            [EPOCH_WIDTH-1:0] regs_all_epoch_q,
     input table_request_t                    regs_tables_request,
     input table_response_t                   tables_regs_response,
@@ -305,6 +308,51 @@ module erd_cover
       || (~kill_all_session_q & kill_session_before_q) != '0
       || (~kill_all_account_q & kill_account_before_q) != '0;
 
+  // STATE TABLE ACCESS WAIT
+  // Counts the windows whose idle-slot offer an access lost since it began waiting.
+  logic access_refused;
+  logic [REFUSAL_WIDTH-1:0] access_refusals_q;
+
+  assign access_refused = regs_ingress_access_valid && window_end && !ingress_regs_access_taken;
+
+  always_ff @(posedge clk or negedge gate_rst_n) begin
+    if (!gate_rst_n) access_refusals_q <= '0;
+    else if (!regs_ingress_access_valid || ingress_regs_access_taken) access_refusals_q <= '0;
+    else if (access_refused) access_refusals_q <= access_refusals_q + 1'b1;
+  end
+
+  // WALK MARKS
+  // Marks come back at L5 with the visited set in the report lane record of the round.
+  logic visit_mark_l5;
+  logic [OPEN_SET_WIDTH-1:0] visit_set_l5;
+  logic walk_marked_q;
+  logic walk_extended_q;
+  logic [OPEN_SET_WIDTH-1:0] walk_first_set_q;
+  logic [OPEN_SET_WIDTH-1:0] walk_last_set_q;
+
+  assign visit_mark_l5 = result_l5 && otable_kill_visit_mark_l5
+      && report_w5_lane.kind == EVENT_VISIT;
+  assign visit_set_l5 = report_w5_lane.access.row[OPEN_SET_WIDTH-1:0];
+
+  always_ff @(posedge clk or negedge gate_rst_n) begin
+    if (!gate_rst_n) begin
+      walk_marked_q    <= 1'b0;
+      walk_extended_q  <= 1'b0;
+      walk_first_set_q <= '0;
+      walk_last_set_q  <= '0;
+    end else if (!kill_regs_walking_q) begin
+      walk_marked_q   <= 1'b0;
+      walk_extended_q <= 1'b0;
+    end else begin
+      if (kill_new) walk_extended_q <= 1'b1;
+      if (visit_mark_l5) begin
+        walk_marked_q   <= 1'b1;
+        walk_last_set_q <= visit_set_l5;
+        if (!walk_marked_q) walk_first_set_q <= visit_set_l5;
+      end
+    end
+  end
+
   // TIME OF DAY
   // A wrap moves forward by less than 2^63 modulo 2^64. A larger move is a step back.
   logic [TOD_WIDTH-1:0] tod_before_q;
@@ -526,6 +574,14 @@ module erd_cover
   cover_walker_visit_with_order :
   cover property (window_start && ingress_all_report_w4.kind == EVENT_VISIT
       && ingress_all_order_w4.kind == EVENT_ORDER);
+  cover_walk_marks_two_sets :
+  cover property (visit_mark_l5 && walk_marked_q && visit_set_l5 != walk_first_set_q);
+  cover_walk_return_after_kill :
+  cover property (visit_mark_l5 && walk_marked_q && walk_extended_q
+      && visit_set_l5 < walk_last_set_q);
+  cover_gate_cancel_stalled_walk :
+  cover property (kill_regs_walking_q && kill_ingress_cancel_valid && !ingress_kill_cancel_ready
+      && m_egress_tvalid && !m_egress_tready);
 
   // TOKEN BUCKETS
   // The session level is refilled and clamped at L2 of the order's round.
@@ -578,6 +634,14 @@ module erd_cover
   cover_access_with_order :
   cover property (window_start && ingress_all_report_w4.kind == EVENT_ACCESS
       && ingress_all_order_w4.kind == EVENT_ORDER);
+  cover_access_waited :
+  cover property (ingress_regs_access_taken && access_refusals_q != '0);
+  cover_access_last_window :
+  cover property (ingress_regs_access_taken
+      && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1));
+  cover_access_refused_at_bound :
+  cover property (access_refused && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1)
+      ##1 !regs_ingress_access_valid);
 
   // AUDIT
   cover_audit_drop :

@@ -314,6 +314,7 @@ module erd_tb_top;
   `include "round_select.svh"
   `include "max_age_readback.svh"
   `include "ref_read_traffic.svh"
+  `include "coverage_cases.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -382,6 +383,7 @@ module erd_tb_top;
     known = 1'b0;
     foreach (test_names[index]) if (test_names[index] == test_name) known = 1'b1;
     if (round_test_known(test_name)) known = 1'b1;
+    if (coverage_test_known(test_name)) known = 1'b1;
     if (!known) begin
       tb_error($sformatf("no test named %s", test_name));
       finish_test();
@@ -560,6 +562,13 @@ module erd_tb_top;
     if (selected("ref_read_traffic")) begin
       #0;
       test_ref_read_traffic();
+      finish_test();
+    end
+
+  initial
+    if (coverage_test_selected()) begin
+      #0;
+      run_coverage_test();
       finish_test();
     end
 

@@ -22,10 +22,10 @@ COVERAGE_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timesc
 
 # Constant functions, evaluated only during elaboration for localparams
 EXCLUDE := \
-	rtl/erd_audit.sv:59:counter_slot \
-	rtl/erd_audit.sv:60:REG_REASON_COUNT \
-	rtl/erd_check_eval.sv:50:flag_set \
-	rtl/erd_check_eval.sv:51:flag_of \
+	rtl/erd_audit_counters.sv:34:word_of \
+	rtl/erd_audit_counters.sv:35:REG_REASON_COUNT \
+	rtl/erd_check_eval.sv:57:flag_set \
+	rtl/erd_check_eval.sv:58:flag_of \
 	rtl/erd_dadda_tree.sv:12:dadda_target \
 	rtl/erd_dadda_tree.sv:13:target \
 	rtl/erd_dadda_tree.sv:14:target \
@@ -56,6 +56,10 @@ EXCLUDE := \
 
 # Default arm of the command engine case, which only ever holds one of its five named states
 EXCLUDE += rtl/erd_regs.sv:455:default
+
+# Single-product arm of the product chain, whose input is tied to 0 in the order, report and lot
+# chains. The tick chain takes it, but the line is excluded for every instance.
+EXCLUDE += rtl/erd_product_chain.sv:51:single_issue
 
 # POINT TABLE
 # Prints type, file, line, comment, hierarchy and count of every point of a coverage data file.
