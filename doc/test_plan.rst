@@ -553,9 +553,9 @@ Results
 -------
 
 We ran ``make coverage`` on the current round loop with 117 runs in the test list. All of them
-passed and were measured. The target passed. It took 15 minutes at ``JOBS=2`` on a shared machine:
-about 5 minutes for the build, 10 minutes for the runs (1,184 s of simulation in all, the longest
-run 35 s) and a few seconds for the report.
+passed and were measured. The target passed. It took 14 to 15 minutes at ``JOBS=2`` on a shared
+machine (load average near 12 on 8 cores): about 5 minutes for the build, 8 to 10 minutes for the
+runs (956 to 1,184 s of simulation in all, no run over 35 s) and a few seconds for the report.
 
 .. list-table:: Measured coverage
    :header-rows: 1
