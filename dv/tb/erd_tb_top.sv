@@ -318,6 +318,7 @@ module erd_tb_top;
   `include "random_mix.svh"
   `include "walk_access.svh"
   `include "walk_kill_stall.svh"
+  `include "coverage_cases.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -390,6 +391,7 @@ module erd_tb_top;
     known = 1'b0;
     foreach (test_names[index]) if (test_names[index] == test_name) known = 1'b1;
     if (round_test_known(test_name)) known = 1'b1;
+    if (coverage_test_known(test_name)) known = 1'b1;
     if (!known) begin
       tb_error($sformatf("no test named %s", test_name));
       finish_test();
@@ -596,6 +598,13 @@ module erd_tb_top;
     if (selected("walk_kill_stall")) begin
       #0;
       test_walk_kill_stall();
+      finish_test();
+    end
+
+  initial
+    if (coverage_test_selected()) begin
+      #0;
+      run_coverage_test();
       finish_test();
     end
 
