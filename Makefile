@@ -17,7 +17,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timesca
 
 .PHONY: ci lint elab test header-test unit-test top-test synth pnr model clean
 
-ci: lint elab test formal
+ci: lint elab test formal coverage
 
 # LINT
 lint: $(addprefix lint-,$(SIZES))
@@ -64,8 +64,9 @@ top-test:
 
 # COVERAGE
 .PHONY: coverage
-coverage:
-	@$(MAKE) --no-print-directory -f dv/tests/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS)
+# Reports the data of the top-level runs, so make ci runs the test list once for both.
+coverage: top-test
+	@$(MAKE) --no-print-directory -f dv/tests/coverage.mk BUILD=$(BUILD)
 
 # MUTANTS
 # Each row builds on its own copy with two compile jobs, so JOBS/2 rows run at a time.

@@ -1,20 +1,13 @@
 BUILD ?= build
-JOBS ?= $(shell nproc)
 
-COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_BIN := $(COVERAGE_DIR)/Verd_tb_top
-TEST_LIST := dv/tests/test_list
-RUN_ARGS := +verilator+rand+reset+2
+COVERAGE_DIR := $(BUILD)/tb
+RUNS_DIR := $(COVERAGE_DIR)/runs
 LINE_MIN := 90
 BRANCH_MIN := 90
 COVER_FILE := dv/checkers/erd_cover.sv
 
-# Built without C++ optimization, like the test build, to keep the compile of the test tasks short.
-COVERAGE_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -j $(JOBS) +define+ERD_SIZE_SMALL \
-	--coverage-line --coverage-user \
-	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f \
-	-Mdir $(COVERAGE_DIR) -o Verd_tb_top -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The data come from the runs of the top-level test list (dv/tests/tests.mk), whose build carries
+# line and cover-point coverage, so this file only merges and reports them.
 
 # EXCLUSIONS
 # One file:line:word per entry. The word must still appear on that RTL line, or the target fails.
@@ -124,37 +117,19 @@ END {
 endef
 export SUMMARY_AWK
 
-.PHONY: all build runs report
-.NOTPARALLEL:
+.PHONY: all report
 
-all: build runs report
-
-build:
-	@mkdir -p $(COVERAGE_DIR)/runs
-	@rm -f $(COVERAGE_DIR)/runs/* $(COVERAGE_DIR)/*.dat $(COVERAGE_DIR)/*.info $(COVERAGE_DIR)/*.txt
-	@if $(COVERAGE_BUILD) > $(COVERAGE_DIR)/build.log 2>&1; then :; \
-	else echo "FAIL coverage build (see $(COVERAGE_DIR)/build.log)"; exit 1; fi
-
-# A run counts only with its pass line. Runs marked known are run and reported apart.
-runs:
-	@grep -v '^[[:space:]]*#' $(TEST_LIST) | awk 'NF >= 2 { print $$1, $$2, ($$3 == "" ? "-" : $$3) }' | \
-	xargs -P $(JOBS) -L 1 sh -c 'run=$(COVERAGE_DIR)/runs/$$0.$$1; \
-	  if $(COVERAGE_BIN) +TEST=$$0 $(RUN_ARGS) +verilator+seed+$$1 \
-	       +verilator+coverage+file+$$run.dat > $$run.log 2>&1 && \
-	     grep -q "^TEST $$0 PASSED" $$run.log; then status=PASS; \
-	  elif [ "$$2" = known ]; then status=KNOWN; rm -f $$run.dat; \
-	  else status=FAIL; rm -f $$run.dat; fi; \
-	  echo "$$status $$0 $$1" | tee $$run.status'
+all: report
 
 # The report step reads whatever the runs left, so it can be repeated alone.
 report:
-	@pass=$$(cat $(COVERAGE_DIR)/runs/*.status 2>/dev/null | grep -c '^PASS'); \
-	fail=$$(cat $(COVERAGE_DIR)/runs/*.status 2>/dev/null | grep -c '^FAIL'); \
-	known=$$(cat $(COVERAGE_DIR)/runs/*.status 2>/dev/null | grep -c '^KNOWN'); \
+	@pass=$$(cat $(RUNS_DIR)/*.status 2>/dev/null | grep -c '^PASS'); \
+	fail=$$(cat $(RUNS_DIR)/*.status 2>/dev/null | grep -c '^FAIL'); \
+	known=$$(cat $(RUNS_DIR)/*.status 2>/dev/null | grep -c '^KNOWN'); \
 	echo "coverage runs: $$pass passed, $$fail failed, $$known known failures"; \
 	[ $$pass -gt 0 ] || { echo "no passing run to measure"; exit 1; }; \
 	echo $$fail > $(COVERAGE_DIR)/failed_runs.txt
-	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/runs/*.dat
+	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(RUNS_DIR)/*.dat
 	@awk "$$POINTS_AWK" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/points.txt
 	@for entry in $(EXCLUDE); do \
 	  file=$${entry%%:*}; rest=$${entry#*:}; line=$${rest%%:*}; word=$${rest#*:}; \

@@ -6,10 +6,16 @@ TB_BIN := $(TB_DIR)/Verd_tb_top
 TEST_LIST := dv/tests/test_list
 RUN_ARGS := +verilator+rand+reset+2
 
+RUNS_DIR := $(TB_DIR)/runs
+
 TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -j $(JOBS) +define+ERD_SIZE_SMALL \
 	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f -Mdir $(TB_DIR) -o Verd_tb_top \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The test list runs once, on a build with line and cover-point coverage, and each passing run
+# leaves its data in RUNS_DIR for dv/tests/coverage.mk. The mutant rows build without it.
+COVERAGE_FLAGS := --coverage-line --coverage-user
 
 # The tests are tasks of one initial block, which Verilator emits as one very large coroutine. It
 # takes about ten minutes to compile with optimization and under a minute without.
@@ -21,12 +27,15 @@ TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1n
 # target. A failed build fails every run.
 all:
 	@mkdir -p $(TB_DIR)
-	@if $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then built=1; \
+	@rm -rf $(RUNS_DIR)
+	@mkdir -p $(RUNS_DIR)
+	@if $(TB_BUILD) $(COVERAGE_FLAGS) > $(TB_DIR)/build.log 2>&1; then built=1; \
 	else built=0; echo "FAIL build (see $(TB_DIR)/build.log)"; fi; \
 	rm -f $(TB_DIR)/*.status; \
 	if [ $$built -eq 1 ]; then \
 	  grep -v '^[[:space:]]*\(#\|$$\)' $(TEST_LIST) | awk '{print $$1, $$2}' | \
 	  xargs -P $(JOBS) -n 2 sh -c '$(TB_BIN) +TEST=$$0 $(RUN_ARGS) +verilator+seed+$$1 \
+	    +verilator+coverage+file+$(RUNS_DIR)/$$0.$$1.dat \
 	    > $(TB_DIR)/$$0.$$1.log 2>&1; echo $$? > $(TB_DIR)/$$0.$$1.status'; \
 	fi; \
 	pass=0; fail=0; known=0; \
@@ -37,12 +46,16 @@ all:
 	  if [ $$built -eq 1 ] && [ "$$(cat $(TB_DIR)/$$name.$$seed.status 2>/dev/null)" = 0 ] && \
 	     grep -q "^TEST $$name PASSED" $$log; then ok=1; fi; \
 	  if [ $$ok -eq 1 ]; then \
-	    pass=$$((pass+1)); echo "PASS $$name $$seed"; \
+	    pass=$$((pass+1)); echo "PASS $$name $$seed" | tee $(RUNS_DIR)/$$name.$$seed.status; \
 	    [ "$$mark" = known ] && echo "NOTE $$name $$seed is marked known but passes"; \
 	  elif [ "$$mark" = known ]; then \
 	    known=$$((known+1)); echo "KNOWN $$name $$seed (see $$log)"; \
+	    echo "KNOWN $$name $$seed" > $(RUNS_DIR)/$$name.$$seed.status; \
+	    rm -f $(RUNS_DIR)/$$name.$$seed.dat; \
 	  else \
 	    fail=$$((fail+1)); echo "FAIL $$name $$seed (see $$log)"; \
+	    echo "FAIL $$name $$seed" > $(RUNS_DIR)/$$name.$$seed.status; \
+	    rm -f $(RUNS_DIR)/$$name.$$seed.dat; \
 	  fi; \
 	done < $(TEST_LIST); \
 	[ $$built -eq 1 ] || fail=$$((fail+1)); \
