@@ -345,6 +345,7 @@ package erd_model_pkg;
 
     // WALK STARTS SEEN BY STATUS CHECKS
     longint unsigned kill_rises[$];  // first cycle each new kill bit is set
+    longint unsigned command_slots[$];  // first cycle of each report slot a command took
     bit relap_known;
     longint unsigned relap_cycle;  // latest cancel reject that granted a lap
 
@@ -410,6 +411,7 @@ package erd_model_pkg;
       order_last_set = 0;
       order_wraps = 0;
       kill_rises.delete();
+      command_slots.delete();
       relap_known = 1'b0;
       access_open = 1'b0;
       access_answered = 1'b0;
@@ -700,7 +702,7 @@ package erd_model_pkg;
     // API: STATE TABLE ACCESS
 
     // A command is offered to the report slots of the 16 windows whose phase-0 cycle follows its
-    // acceptance, and takes the first that no report or walker visit uses. `answered` is the
+    // acceptance, and takes the first in which no report arrived, ahead of any walker visit. `answered` is the
     // first cycle of its write response. A refused command is undone at once and judged later.
     function bit state_access_done(longint unsigned answered, bit [1:0] response,
                                    output string complaint);
@@ -722,9 +724,9 @@ package erd_model_pkg;
       return 1'b1;
     endfunction
 
-    // Judges the response once every window begun before it has ended. With no walk running the
-    // slot is the first idle window k, and the response comes by the cycle after window k + 5.
-    // SLVERR comes in the cycle after the 16th window.
+    // Judges the response once every window begun before it has ended. The slot is the first idle
+    // window k, walk or not, and the response comes by the cycle after window k + 5. SLVERR comes
+    // in the cycle after the 16th window, and only when none of the 16 was idle.
     function bit state_access_check(longint unsigned cycle, output string complaint);
       longint unsigned first = config_cycle(access_accepted);
       longint unsigned refusal = first + WINDOW_CYCLES * ACCESS_WAIT_WINDOWS;
@@ -744,7 +746,7 @@ package erd_model_pkg;
       end
 
       if (access_answer == RESP_SLVERR) begin
-        if (idle_window >= 0 && !st.walk_running)
+        if (idle_window >= 0)
           complaint = $sformatf(
               "state-table command accepted at %0d refused, but window %0d after it had no report",
               access_accepted,
@@ -769,10 +771,7 @@ package erd_model_pkg;
         );
         return 1'b0;
       end
-      if (st.walk_running) begin
-        if (access_is_read) collect_candidates(first - WINDOW_CYCLES, access_answer_cycle);
-        return 1'b1;
-      end
+      command_slots.push_back(taken);
       if (access_answer_cycle > taken + 6 * WINDOW_CYCLES) begin
         complaint = $sformatf(
             "state-table command accepted at %0d took window %0d at %0d but was answered at %0d, after %0d",
@@ -1962,6 +1961,17 @@ package erd_model_pkg;
       end
     endfunction
 
+    // An entry written unmarked during a walk is marked again only if a later visit of the walk
+    // reaches its set, which the model cannot tell, so the cancel is allowed but not required.
+    protected function void remark_written(int unsigned slot);
+      order_entry_t entry = st.orders[slot];
+      cancel_key_t  key = {entry.session, entry.client_order_id};
+      int unsigned  required = cancel_set.exists(key) ? cancel_set[key].required : 0;
+      mark_entry(slot);
+      cancel_set[key].required = required;
+      st.mark_uncertain[slot]  = 1'b1;
+    endfunction
+
     protected function void excuse_cancels(order_entry_t entry);
       cancel_key_t key = {entry.session, entry.client_order_id};
       if (!cancel_set.exists(key)) return;
@@ -2218,6 +2228,8 @@ package erd_model_pkg;
         if (entry.valid) begin
           st.orders[slot] = entry;
           st.order_invalid.delete(slot);
+          if (st.walk_running && covered(entry) && !entry.cancel_requested && !entry.cancel_pending)
+            remark_written(slot);
         end else begin
           st.orders.delete(slot);
           st.order_invalid[slot] = image;

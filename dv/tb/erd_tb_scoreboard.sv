@@ -475,8 +475,8 @@ module erd_tb_scoreboard
 
   // STATUS.WALKING
   // A read may sample STATUS in any cycle from its acceptance to its response. A walk ends only
-  // after a full lap begun after its newest kill, one visit per window whose report slot is idle,
-  // so it cannot end before OPEN_SETS such windows have started.
+  // after a full lap begun after its newest kill, one visit per window whose report slot no report
+  // or state-table command took, so it cannot end before OPEN_SETS such windows have started.
   bit walk_low_seen;
   longint unsigned walk_low_accepted;  // last STATUS read that showed no walk
 
@@ -487,6 +487,10 @@ module erd_tb_scoreboard
     for (int index = report_windows.size() - 1; index >= 0; index--) begin
       if (report_windows[index] < first) break;
       if (report_windows[index] <= last) busy++;
+    end
+    foreach (model.command_slots[index]) begin
+      longint unsigned slot = (model.command_slots[index] - open_cycle) / longint'(PHASES);
+      if (model.command_slots[index] >= open_cycle && slot >= first && slot <= last) busy++;
     end
     return int'(last - first + 1) - busy;
   endfunction
@@ -537,8 +541,10 @@ module erd_tb_scoreboard
 
     walk_low_seen = 1'b1;
     walk_low_accepted = expected.cycle;
-    if (streams_open && newest_kill_before(expected.cycle, rise) && rise >= open_cycle) begin
-      free_windows = windows_free(rise, cycle);
+    // The walker makes no visit before init is done, so a kill during init is counted from the
+    // first window after it.
+    if (streams_open && newest_kill_before(expected.cycle, rise)) begin
+      free_windows = windows_free(rise < open_cycle ? open_cycle : rise, cycle);
       if (free_windows < OPEN_SETS)
         tb_error($sformatf(
                  "STATUS.walking read 0 (read taken at %0d), but only %0d windows with an idle report slot began after the kill in force at %0d",

@@ -318,6 +318,8 @@ module erd_tb_top;
   `include "random_mix.svh"
   `include "walk_access.svh"
   `include "walk_kill_stall.svh"
+  `include "kill_during_init.svh"
+  `include "walk_write_remark.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -342,7 +344,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[28] = '{
+  localparam string test_names[30] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -370,7 +372,9 @@ module erd_tb_top;
       "staged_rows",
       "random_mix",
       "walk_access",
-      "walk_kill_stall"
+      "walk_kill_stall",
+      "kill_during_init",
+      "walk_write_remark"
   };
 
   // TEST SELECTION
@@ -596,6 +600,20 @@ module erd_tb_top;
     if (selected("walk_kill_stall")) begin
       #0;
       test_walk_kill_stall();
+      finish_test();
+    end
+
+  initial
+    if (selected("kill_during_init")) begin
+      #0;
+      test_kill_during_init();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_write_remark")) begin
+      #0;
+      test_walk_write_remark();
       finish_test();
     end
 

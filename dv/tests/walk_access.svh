@@ -6,8 +6,8 @@ localparam int unsigned WALK_POOL_ORDERS = 6;
 localparam int unsigned WALK_MARKS_PER_SET = 2;
 localparam int unsigned WALK_RESPONSE_WINDOWS = 6;  // slot window and the five after it
 localparam int unsigned WALK_SPARSE_PERIOD = 8;  // windows per idle window at sparse load
-localparam int unsigned WALK_EXTRA_WALKS = 4;
-localparam int unsigned WALK_ATTEMPTS = 40;
+localparam int unsigned WALK_EXTRA_WALKS = 2;
+localparam int unsigned WALK_EXTRA_READS = 3;
 
 typedef enum int {
   WALK_FULL_LOAD,
@@ -24,9 +24,7 @@ int unsigned walk_report_count;
 int unsigned walk_none_forced[$];
 
 int unsigned walk_refused;
-int unsigned walk_refused_with_idle;  // every idle slot went to a visit
 int unsigned walk_completed;
-int unsigned walk_waited;  // completed after a visit provably took an earlier idle slot
 
 function automatic longint unsigned walk_window_of(longint unsigned at);
   return (at - open_cycle) / longint'(PHASES);
@@ -114,10 +112,9 @@ task automatic walk_check_reports(string name);
 endtask
 
 // STATE-TABLE COMMAND UNDER THE WALK
-// The command takes the first idle slot of the 16 windows after it that no visit takes, and
-// answers by the cycle after the fifth window past its slot, or gives SLVERR in the cycle after
-// the 16th window. A response later than that bound for the first idle window shows that a visit
-// took that window.
+// The command takes the first idle slot of the 16 windows after it ahead of any visit, so it must
+// answer OKAY by the cycle after the fifth window past that slot. Only a command with no idle
+// window among the 16 is refused, in the cycle after the 16th window.
 task automatic walk_access_case(string name, table_command_e command, int unsigned idle[$],
                                 output logic [1:0] resp);
   longint unsigned accepted;
@@ -127,9 +124,11 @@ task automatic walk_access_case(string name, table_command_e command, int unsign
   longint unsigned start;
   longint unsigned first_idle;
   bit any_idle;
-  bit placed;
   logic [31:0] status;
+  bit walking;
 
+  reg_read(REG_STATUS, status);
+  walking = status[STATUS_WALKING];
   fork
     table_command(command, resp);
     begin
@@ -145,20 +144,24 @@ task automatic walk_access_case(string name, table_command_e command, int unsign
   refusal = first + PHASES * ACCESS_WAIT_WINDOWS;
 
   any_idle = 1'b0;
-  placed = 1'b0;
   first_idle = 0;
-  for (int unsigned window = 0; window < ACCESS_WAIT_WINDOWS; window++) begin
+  for (int unsigned window = 0; window < ACCESS_WAIT_WINDOWS && !any_idle; window++) begin
     start = first + PHASES * window;
     if (start > answered || walk_window_busy(walk_window_of(start))) continue;
-    if (!any_idle) first_idle = start;
-    any_idle = 1'b1;
-    if (answered <= start + PHASES * WALK_RESPONSE_WINDOWS) placed = 1'b1;
+    first_idle = start;
+    any_idle   = 1'b1;
   end
 
   if (resp === RESP_SLVERR) begin
     walk_refused++;
-    if (any_idle) walk_refused_with_idle++;
-    if (answered != refusal)
+    if (any_idle)
+      tb_error($sformatf(
+               "%s: refused at %0d, but the window from %0d had an idle report slot",
+               name,
+               answered,
+               first_idle
+               ));
+    else if (answered != refusal)
       tb_error($sformatf(
                "%s: refused at %0d, expected in the cycle after the 16th window, %0d",
                name,
@@ -167,14 +170,17 @@ task automatic walk_access_case(string name, table_command_e command, int unsign
                ));
   end else if (resp === RESP_OKAY) begin
     walk_completed++;
-    if (!placed)
+    if (!any_idle)
       tb_error($sformatf(
-               "%s: answered OKAY at %0d, not within six windows of any idle window after %0d",
+               "%s: answered OKAY at %0d with no idle window after %0d", name, answered, first));
+    else if (answered > first_idle + PHASES * WALK_RESPONSE_WINDOWS)
+      tb_error($sformatf(
+               "%s: answered at %0d, after the bound %0d of its first idle window from %0d",
                name,
                answered,
-               first
+               first_idle + PHASES * WALK_RESPONSE_WINDOWS,
+               first_idle
                ));
-    else if (answered > first_idle + PHASES * WALK_RESPONSE_WINDOWS) walk_waited++;
   end else begin
     tb_error($sformatf("%s: response %0d", name, resp));
   end
@@ -183,9 +189,10 @@ task automatic walk_access_case(string name, table_command_e command, int unsign
   if (status[TABLE_STATUS_ERROR] !== (resp === RESP_SLVERR))
     tb_error($sformatf("%s: TABLE_STATUS %08h after response %0d", name, status, resp));
   tb_note($sformatf(
-          "%s: accepted %0d, response %0d at %0d (%0d windows after the first), idle slots%s",
+          "%s: accepted %0d%s, response %0d at %0d (%0d windows after the first), idle slots%s",
           name,
           accepted,
+          walking ? " while walking" : "",
           resp,
           answered,
           (answered - first) / longint'(PHASES),
@@ -236,19 +243,18 @@ task automatic walk_read_back(string name, table_e id, int unsigned row, int uns
              ));
 endtask
 
-// At sparse load every run of 16 windows holds two idle ones. Commands are issued back to back
-// until one completes, so that the one that meets the last visits of the walk can be seen to wait.
-task automatic walk_until_complete(string name);
+// At sparse load every run of 16 windows holds two idle ones, so every READ must complete, even
+// one that meets visits of the walk in the same windows.
+task automatic walk_sparse_reads(string name, int unsigned count);
   logic [1:0] resp;
   image_t image;
   table_address(TABLE_ACCOUNT_STATE, WALK_TRADED_ACCOUNT);
-  for (int unsigned attempt = 0; attempt < WALK_ATTEMPTS; attempt++) begin
+  for (int unsigned attempt = 0; attempt < count; attempt++) begin
     walk_access_case(name, COMMAND_READ, walk_none_forced, resp);
-    if (resp === RESP_OKAY) break;
-  end
-  if (resp !== RESP_OKAY) begin
-    tb_error($sformatf("%s: no READ completed in %0d attempts", name, WALK_ATTEMPTS));
-    return;
+    if (resp !== RESP_OKAY) begin
+      tb_error($sformatf("%s: READ refused at sparse load", name));
+      return;
+    end
   end
   access_read_data(TABLE_ACCOUNT_STATE, image);
   if (!model.state_read_matches(image))
@@ -299,6 +305,7 @@ task automatic test_walk_access();
   int unsigned quiet_position_set;
   int unsigned first_cancel;
   longint unsigned stalls_before;
+  longint unsigned walk_stalls;  // while the feed runs
   logic [1:0] resp;
   logic [1:0] state_resp;
   logic [1:0] position_resp;
@@ -312,7 +319,7 @@ task automatic test_walk_access();
   image_t order_image;
   bit pool_uses_set[int unsigned];
   logic [63:0] extra_ids[$];
-  int unsigned extra_accounts[WALK_EXTRA_WALKS] = '{6, 0, 1, 3};
+  int unsigned extra_accounts[WALK_EXTRA_WALKS] = '{6, 0};
 
   start_gate();
   start_of_day(8, 8, 4);
@@ -435,13 +442,16 @@ task automatic test_walk_access();
 
   // END OF THE WALK AT SPARSE LOAD
   walk_load = WALK_SPARSE_LOAD;
-  walk_until_complete("READ at the end of the walk");
+  walk_sparse_reads("READ at the end of the walk", 1);
   walk_end("walk under table accesses", first_cancel, OPEN_SETS * WALK_MARKS_PER_SET);
+  walk_stalls = report_stall_cycles - stalls_before;
 
-  // MORE WALKS UNTIL A COMMAND IS SEEN WAITING
+  // MORE WALKS WITH READS AT SPARSE LOAD
   // Each walk kills one more account with one order in each of the upper eight sets. The orders
-  // of the walk before are closed by cancel acks first, so that their ways are free again.
-  for (int unsigned extra = 0; extra < WALK_EXTRA_WALKS && walk_waited == 0; extra++) begin
+  // of the walk before are closed by cancel acks first, so that their ways are free again. The
+  // acks are sent back to back and wait for their windows, so stalls count only while the feed
+  // runs.
+  for (int unsigned extra = 0; extra < WALK_EXTRA_WALKS; extra++) begin
     walk_feed_on = 1'b0;
     wait_sources_idle();
     foreach (extra_ids[index])
@@ -457,20 +467,19 @@ task automatic test_walk_access();
     end
     wait_sources_idle();
     wait_cycles(40 * PHASES);
-    walk_feed_on = 1'b1;
-    first_cancel = u_scoreboard.gate_cancel_sets.size();
+    walk_feed_on  = 1'b1;
+    stalls_before = report_stall_cycles;
+    first_cancel  = u_scoreboard.gate_cancel_sets.size();
     reg_write(REG_KILL_ACCOUNT_INDEX, 32'(extra_accounts[extra]));
     reg_write(REG_KILL_ACCOUNT, 32'd1);
     wait_cycles(8 * PHASES);
-    walk_until_complete("READ at the end of another walk");
+    walk_sparse_reads("READ during another walk", WALK_EXTRA_READS);
     walk_end("another walk", first_cancel, OPEN_SETS / 2);
+    walk_stalls += report_stall_cycles - stalls_before;
   end
 
-  if (report_stall_cycles != stalls_before)
-    tb_error(
-        $sformatf(
-        "report stream stalled for %0d cycles during the walk", report_stall_cycles - stalls_before
-        ));
+  if (walk_stalls != 0)
+    tb_error($sformatf("report stream stalled for %0d cycles during the walks", walk_stalls));
   walk_check_reports("walk");
   walk_load = WALK_HALF_LOAD;
 
@@ -496,13 +505,10 @@ task automatic test_walk_access();
   walk_check_reports("after the walk");
 
   tb_note($sformatf(
-          "state-table commands during the walk: %0d completed (%0d after a visit took an earlier idle slot), %0d refused (%0d with idle slots taken by visits)",
+          "state-table commands during the walks: %0d completed, %0d refused",
           walk_completed,
-          walk_waited,
-          walk_refused,
-          walk_refused_with_idle
+          walk_refused
           ));
-  if (walk_waited == 0) tb_error("no command was seen waiting behind a visit and then completing");
 
   walk_feed_on = 1'b0;
   drain();
