@@ -192,7 +192,7 @@ task automatic walk_access_case(string name, table_command_e command, int unsign
           "%s: accepted %0d%s, response %0d at %0d (%0d windows after the first), idle slots%s",
           name,
           accepted,
-          walking ? " while walking" : "",
+          walking ? string'(" while walking") : string'(""),
           resp,
           answered,
           (answered - first) / longint'(PHASES),
