@@ -217,7 +217,8 @@ rows WA1 to WA3 hold the findings. After WA1 a waiting command simply goes ahead
      - low
      - Stated in the specification: a WRITE replaces the flags too, so a later visit of the same walk
        can mark the entry again. WRITE needs the gate disabled, so no verdict depends on it.
-     - top test walk_access (the write-back case)
+     - top test walk_write_remark (an entry marked, written back with both flags clear and marked
+       again by a new kill's lap, and a write-back after the walker has passed its set)
    * - WA3
      - A kill during init (the kill pin held through reset) started a walk whose visits took idle
        report slots while the init sequencer owned every table slot, so a visit could read a row

@@ -636,8 +636,8 @@ cancels therefore leave in ascending order of the set index of their (session, c
 The walker makes no visit before init is done, so the visits of a walk started by a kill during init
 begin in the first idle report slot after init. A state-table command takes an idle report slot
 ahead of a visit. A WRITE of an open-order entry during a walk replaces its flags too. A WRITE that
-clears cancel requested on an entry of a killed scope therefore lets a later visit of the same walk
-mark the entry again and send a second gate cancel for it.
+clears both cancel requested and cancel pending on an entry of a killed scope therefore lets a later
+visit of the same walk mark the entry again and send a second gate cancel for it.
 
 STATUS.walking is 1 from the cycle after a new kill until the walk has ended and every gate cancel
 it queued has been taken into the egress skid buffer. Gate cancels enter egress through the skid

@@ -319,6 +319,8 @@ module erd_tb_top;
   `include "walk_access.svh"
   `include "walk_kill_stall.svh"
   `include "coverage_cases.svh"
+  `include "kill_during_init.svh"
+  `include "walk_write_remark.svh"
 
   // WATCHDOG
   longint unsigned watchdog_cycles;
@@ -343,7 +345,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[28] = '{
+  localparam string test_names[30] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -371,7 +373,9 @@ module erd_tb_top;
       "staged_rows",
       "random_mix",
       "walk_access",
-      "walk_kill_stall"
+      "walk_kill_stall",
+      "kill_during_init",
+      "walk_write_remark"
   };
 
   // TEST SELECTION
@@ -605,6 +609,20 @@ module erd_tb_top;
     if (coverage_test_selected()) begin
       #0;
       run_coverage_test();
+      finish_test();
+    end
+
+  initial
+    if (selected("kill_during_init")) begin
+      #0;
+      test_kill_during_init();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_write_remark")) begin
+      #0;
+      test_walk_write_remark();
       finish_test();
     end
 
