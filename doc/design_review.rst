@@ -211,7 +211,7 @@ rows WA1 to WA3 hold the findings. After WA1 a waiting command simply goes ahead
      - top test walk_access (commands during walks at full and partial report load complete in the
        first idle slot); fill-in assertions in the ingress checker
    * - WA2
-     - Software reads an open-order entry of a killed scope and writes it back, cancel requested 0,
+     - Software reads an open-order entry of a killed scope and writes it back with both cancel flags 0,
        while the walker is still visiting its set. A later visit marks the entry again and a second
        gate cancel for the same client order id is sent. The outcome was not stated.
      - low
