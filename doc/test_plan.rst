@@ -144,6 +144,28 @@ Tests
    * - commit_staged_traffic
      - A COMMIT of a full staging bank that holds the traded instruments, under an order at phase 3
        and a report in every window, so orders and reports read staged rows while the bank drains
+   * - staged_rows
+     - Instrument and account rows staged and committed at each phase, with orders before the
+       COMMIT, through the drain and after it on prices and quantities that tell the old row from the
+       new, restaging and read-back of the open bank during a drain, and a second COMMIT and a
+       reference price STAGE refused
+   * - random_mix
+     - 4,000 orders of every kind with every report type, feed updates, framing errors and idle gaps,
+       backpressure on egress, audit and AXI4-Lite, while a second process commits staged rows,
+       changes sessions, kills at every level, clears kills during walks, reads state tables and
+       writes account state with the gate disabled
+   * - walk_access
+     - State-table reads and writes during a walk of 32 gate cancels at full, half and sparse report
+       load, each with chosen idle windows, checked against the first idle slot and the bound
+   * - walk_kill_stall
+     - A second kill during a walk with egress stalled and reports flowing, for two accounts and for
+       a session then an account
+   * - kill_during_init
+     - The kill pin held and the kill registers written during init, with a READ accepted in the
+       cycle the streams open, then orders after init
+   * - walk_write_remark
+     - An entry marked by a walk and written back with both cancel flags clear, then marked again by
+       a new kill's lap, and a write-back after the walker has passed the entry's set
 
 Requirements and coverage
 -------------------------
@@ -248,8 +270,9 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - Cancel-all walker: one mark per visit, entries with a cancel in flight left alone, a new lap
        after an exchange reject of a cancel, a kill during a walk extends it, gate cancels in set
        order from set 0 with one return per extension, STATUS.walking held while gate cancels
-       wait for egress
-     - kill, walker_stall, walker_order, random_full
+       wait for egress, no visit before init, a written-back entry marked again
+     - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
+       random_mix, random_full
      - cover_walker_mark, cover_walker_rewalk, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order, cover_audit_gate_cancel,
        cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk
@@ -260,7 +283,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S17
      - Shadow commit at a window boundary, drain, staging bank of 64 rows, reads through the banks,
        state table accesses as events
-     - commit, commit_staged_traffic
+     - commit, commit_staged_traffic, staged_rows
      - cover_commit_between_orders, cover_config_read_draining, cover_staging_bank_full,
        cover_verdict_at_commit, cover_access_with_order
    * - S18
@@ -272,8 +295,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - State-table commands: the first idle report slot of the 16 windows after acceptance, a
        response by the cycle after the fifth window past it, SLVERR with TABLE_STATUS.error and no
        change in the cycle after the 16th, reports never slowed, and a READ value the row held
-       where the access was placed
-     - access_bound, state_read_traffic, state_write_traffic, commit
+       where the access was placed, ahead of a walker visit
+     - access_bound, state_read_traffic, state_write_traffic, commit, walk_access
      - cover_access_with_order, cover_access_waited, cover_access_last_window,
        cover_access_refused_at_bound, cover_write_refused
 
