@@ -1,20 +1,45 @@
-# Run from the repository root: eqy -f -d <work folder> dv/mutants/m42.eqy
-# The RAM macros are read as black boxes from the flow's platform files, as make elab does.
+# RAM MACROS
+# The macros are black boxes with the ports of the ASAP7 fakeram views. Both designs drive them
+# from the same nets, so their inputs are compared like any other net and their read data enter
+# both sides as the same free values.
+[script]
+read_verilog -sv -lib <<EOT
+module fakeram7_256x256 (output logic [255:0] rd_out, input logic [7:0] addr_in, input logic we_in, input logic [255:0] wd_in, input logic clk, input logic ce_in); endmodule
+module fakeram7_2048x39 (output logic [38:0] rd_out, input logic [10:0] addr_in, input logic we_in, input logic [38:0] wd_in, input logic clk, input logic ce_in); endmodule
+EOT
+
 [gold]
-read_verilog -sv -lib /opt/orfs/flow/platforms/asap7/verilog/fakeram7_256x256.sv
-read_liberty -lib /opt/orfs/flow/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
-read_slang -D ERD_SIZE_SMALL rtl/erd_pkg.sv rtl/erd_sram_sp.sv rtl/erd_phase_ring.sv rtl/erd_staging_bank.sv rtl/erd_ref_tables.sv --top erd_ref_tables
+read_slang -D ERD_SIZE_SMALL gold/rtl/erd_pkg.sv gold/rtl/erd_sram_sp.sv gold/rtl/erd_phase_ring.sv gold/rtl/erd_staging_bank.sv gold/rtl/erd_ref_tables.sv --top erd_ref_tables
 prep -top erd_ref_tables
 
 [gate]
-exec -- sh -c "sed '427s/instrument_enable = 1'\\''b0;/instrument_enable = 1'\\''b1;/' rtl/erd_ref_tables.sv > /tmp/erd_ref_tables_m42.sv"
-exec -- sh -c "sed -n 427p /tmp/erd_ref_tables_m42.sv | grep -q -F \"instrument_enable = 1'b1;\""
-read_verilog -sv -lib /opt/orfs/flow/platforms/asap7/verilog/fakeram7_256x256.sv
-read_liberty -lib /opt/orfs/flow/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
-read_slang -D ERD_SIZE_SMALL rtl/erd_pkg.sv rtl/erd_sram_sp.sv rtl/erd_phase_ring.sv rtl/erd_staging_bank.sv /tmp/erd_ref_tables_m42.sv --top erd_ref_tables
+read_slang -D ERD_SIZE_SMALL gate/rtl/erd_pkg.sv gate/rtl/erd_sram_sp.sv gate/rtl/erd_phase_ring.sv gate/rtl/erd_staging_bank.sv gate/rtl/erd_ref_tables.sv --top erd_ref_tables
 prep -top erd_ref_tables
 
-[strategy sby]
+# INITIAL STATE
+# Every register is a match point and rst_n stays a free input, so each partition is proved from
+# any state, reset at the first cycle included. Flops start unknown, read by eqy as X on the gold
+# side and as any value on the gate side.
+
+# ROW SLICES
+# The staged multiplier write is split into gates so that each of its 128 rows is proved alone.
+# As one partition, or with the whole array as input to each row, it takes many minutes.
+[script]
+demuxmap
+bwmuxmap
+splitcells
+opt_clean
+
+[collect *]
+join /^(?!staged_multiplier_q$).*$/
+
+# Induction does not finish on the staged multiplier read within minutes, while pdr proves it in
+# about a second.
+[strategy sat]
+use sat
+depth 5
+noapply erd_ref_tables.report_staged_multiplier
+
+[strategy pdr]
 use sby
-depth 4
-engine smtbmc bitwuzla
+engine abc pdr
