@@ -3,7 +3,7 @@ Timing after synthesis
 
 Erdre-PTR runs on one clock, ``clk``, at 425 MHz (2,353 ps) on ASAP7. We synthesize the full-size
 gate with the stock OpenROAD flow scripts and time the netlist with OpenSTA at the slow corner,
-before any placement. The figures in this note were measured by ``make synth`` on commit d692499.
+before any placement. The figures in this note were measured by ``make synth`` on commit 92260fe.
 The "before" columns come from the first synthesis of the gate (commit 95a41ab), which applied the
 two events of a window one after the other in two-cycle sub-slots and drove every macro of a table
 from one net.
@@ -44,7 +44,7 @@ every data path as synthesized.
 Result
 ------
 
-Every endpoint meets setup at the slow corner. The worst slack is +307.5 ps over 142,948
+Every endpoint meets setup at the slow corner. The worst slack is +253.8 ps over 142,948
 endpoints.
 
 .. list-table:: Worst endpoint per unit, ``make synth``, slow corner
@@ -57,15 +57,15 @@ endpoints.
      - Worst endpoint after
    * - ``u_order_table``
      - -15,731.8
-     - 307.5
-     - ``early_second_entry_q[439]``, from ``ingress_all_report_w3[140]``
+     - 253.8
+     - ``u_report_proc.release_l2[61]``, from ``ingress_all_order_w4[61]``
    * - ``u_exposure``
      - -3,481.8
      - 448.2
      - ``short_over_q``, from ``u_order_table.u_report_proc.reservation_reject_l2[0]``
    * - ``u_rate_kill``
      - 640.6
-     - 838.8
+     - 839.4
      - ``u_token_buckets.elapsed_q[38]``
    * - top-level outputs
      - 928.1
@@ -73,7 +73,7 @@ endpoints.
      - ``m_egress_tuser[0]``
    * - ``u_regs``
      - 653.5
-     - 1,038.4
+     - 1,051.8
      - ``table_error_q``, from ``s_report_tvalid``
    * - ``u_notional_mul``
      - 510.5
@@ -81,7 +81,7 @@ endpoints.
      - ``scaled_bps_w2[38]``
    * - ``u_ref_tables``
      - -4,382.8
-     - 1,102.8
+     - 1,102.6
      - ``g_bank[0].u_staging_bank.fill_count[3]``
    * - ``u_audit``
      - 1,167.1
@@ -89,11 +89,11 @@ endpoints.
      - ``u_counters.drop_count_q[31]``
    * - ``u_ingress``
      - 1,123.4
-     - 1,206.4
-     - ``u_egress_skid.u_skid.entry_q[254]``
+     - 1,224.1
+     - ``u_egress_skid.u_skid.entry_q[3777]``
    * - ``u_check_eval``
      - 1,586.6
-     - 1,588.7
+     - 1,589.2
      - ``u_verdict_wheel.verdict_client_order_id[24]``
    * - ``u_ref_price``
      - -683.9
@@ -106,11 +106,12 @@ endpoints.
 
 ``u_report_proc`` is no longer a unit of its own. It sits inside ``u_order_table``.
 
-The worst loop path runs in round W+3, before the loop stages. The report lane's set index is
-compared with the history entries, the youngest hit is chosen per way, and the way reduction loads
-``early_second_entry_q`` at 2,037 ps. Inside the round, the worst paths are the fill release rows
-into ``u_report_proc.release_l2`` (+385.4 ps) and the position sums and compare of L2 into
-``u_exposure.short_over_q`` (+448.2 ps).
+The worst path is inside the round. A compare on bit 61 of the order lane record of W+4 feeds an
+enable in ``u_apply``, which fans out through a tree of six buffers to the fill release rows of
+``u_report_proc.release_l2`` (+253.8 ps). The worst paths of round W+3
+compare a lane's set index with the history entries, choose the youngest hit per way and load
+``early_first_entry_q`` (+298.8 ps) and ``early_second_entry_q`` (+340.1 ps). The position sums and
+compare of L2 load ``u_exposure.short_over_q`` at +448.2 ps.
 
 Attempts
 --------
@@ -121,9 +122,14 @@ Attempts
   position sum tree and compare of L2. The round's event flags are now decoded from the lane
   records at the end of W+3 and held in one register (``round_q``), so no lane compare sits in front
   of the sums.
-* The second synthesis (commit 3c6da75) met setup everywhere, with a worst slack of +307.4 ps. The
-  figures here come from a run on the final RTL (commit d692499), which adds two functional fixes
-  to the open-order images and gives the same result within 0.1 ps.
+* The second synthesis (commit 3c6da75) met setup everywhere, with a worst slack of +307.4 ps, and a
+  run on commit d692499, which adds two functional fixes to the open-order images, gave +307.5 ps.
+* The way banks, slot mux, write history and write-back of the open-order and position tables were
+  then moved into one module, ``erd_table_banks``, with eqy proofs that both tables are unchanged at
+  the small size. A run on that RTL (commit 694feb5) gave +311.1 ps. The run on commit 92260fe,
+  which also gives a waiting table command the report slot ahead of a walker visit, gave +253.8 ps
+  at a path that the slot change does not touch. The flow's mapping of the order table differs
+  between the two runs, and we did not pursue the 57 ps.
 
 Macro fan-out
 -------------
@@ -142,9 +148,11 @@ meet timing with the margins above.
 Size of the full build
 ----------------------
 
-``make synth`` maps the full gate to 659,325 standard cells, 76,404 of them flops, and 739 macros
+``make synth`` maps the full gate to 662,615 standard cells, 76,404 of them flops, and 739 macros
 (592 ``fakeram7_2048x39`` and 147 ``fakeram7_256x256``, unchanged). The first synthesis had 534,615
-cells and 58,221 flops, so the gate is 23% larger in cells and 31% in flops.
+cells and 58,221 flops, so the gate is 24% larger in cells and 31% in flops. The shared table banks
+added about 3,300 cells against commit d692499 (659,325), because the hierarchical flow no longer
+optimizes the slot mux together with the table around it.
 
 .. list-table:: Cells and flops per unit, ``make synth`` (from ``synth_stat.txt``)
    :header-rows: 1
@@ -158,37 +166,37 @@ cells and 58,221 flops, so the gate is 23% larger in cells and 31% in flops.
      - Macros
    * - ``u_order_table``
      - 132,463
-     - 179,810
+     - 181,543
      - 10,209
      - 17,476
      - 384
    * - ``u_exposure``
      - 110,681
-     - 169,854
+     - 172,187
      - 11,820
      - 11,919
      - 168
    * - ``u_ref_tables``
      - 56,585
-     - 92,542
+     - 92,595
      - 4,359
      - 16,926
      - 139
    * - ``u_notional_mul``
      - 50,537
-     - 52,080
+     - 52,081
      - 3,355
      - 3,375
      - 0
    * - ``u_rate_kill``
      - 52,243
-     - 48,718
+     - 48,640
      - 6,383
      - 6,043
      - 0
    * - ``u_ingress``
      - 44,812
-     - 41,460
+     - 40,708
      - 8,984
      - 8,318
      - 0
