@@ -12,12 +12,15 @@ SIZES := SMALL PNR FULL
 size_define = $(if $(filter FULL,$(1)),,+define+ERD_SIZE_$(1))
 slang_define = $(if $(filter FULL,$(1)),,-D ERD_SIZE_$(1))
 
+# Unit testbenches compile without C++ optimization, which saves more build time than their runs
+# lose. Verilator's gate pass is off because it takes over two minutes on the open-order testbench.
 VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS)
+	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS) -fno-gate \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: ci lint elab test header-test unit-test top-test synth pnr model clean
 
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 # LINT
 lint: $(addprefix lint-,$(SIZES))
@@ -68,7 +71,7 @@ coverage:
 	@$(MAKE) --no-print-directory -f dv/tests/coverage.mk BUILD=$(BUILD) JOBS=$(JOBS)
 
 # MUTANTS
-# Each row builds on its own copy with two compile jobs, so JOBS/2 rows run at a time.
+# Each row builds on its own copy with one compile job, so JOBS rows run at a time.
 .PHONY: mutants
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/mutants/run.sh

@@ -8,10 +8,12 @@ JOBS=${JOBS:-$(nproc)}
 SIM_JOBS=${SIM_JOBS:-1}  # compile jobs of one row, since a cached row build is mostly Verilator itself
 BUILD_LIMIT=${BUILD_LIMIT:-1200}  # seconds
 RUN_LIMIT=${RUN_LIMIT:-300}  # seconds
+PROOF_LIMIT=${PROOF_LIMIT:-300}  # seconds
 mkdir -p "$BUILD/mutants"
 out=$(cd "$BUILD/mutants" && pwd)
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 failing='^TEST .* FAILED|^FAIL |ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog| [1-9][0-9]* failed$'
 
 # COMPILER CACHE
@@ -26,6 +28,17 @@ if command -v ccache > /dev/null; then
 else
   echo "note: ccache not found, every row compiles in full"
 fi
+
+# TOP-LEVEL BUILD FLAGS
+# The baseline and every top-level row build alike, with these additions to the test build:
+# - No life pass, which takes about 90 of the 115 s that Verilator spends on the testbench.
+# - No gate, DFG or localize pass, so that a one-line fault does not add or drop a member of the
+#   model's class. Every object includes that header, and a change to it misses the whole cache.
+# - A -g0 in OPT_SLOW, which changes no code, so that the two precompiled headers differ in their
+#   cache key. With equal keys the parallel baseline build compiles both at once, only one is kept,
+#   and every row then misses on the objects built against the other.
+TOP_FLAGS="--output-groups 0 -fno-life -fno-life-post -fno-gate -fno-dfg -fno-localize"
+TOP_FLAGS+=" -MAKEFLAGS 'OPT_SLOW=\"-O0 -g0\"'"
 
 rows() {
   grep -P '^m[0-9]+\t' "$table"
@@ -61,12 +74,12 @@ build() {
   if [ "$suite" = unit ]; then
     list=dv/unit/$test.f
     top=$(grep -o 'erd_[a-z_]*_tb' "$dir/$list" | tail -1)
-    (cd "$dir" && CCACHE_BASEDIR=$dir timeout "$BUILD_LIMIT" $VERILATOR_SIM +define+ERD_SIZE_SMALL \
-      --output-groups 0 -Mdir obj -f "$list" --top-module "$top" -o simulator) > "$dir/build.log" 2>&1 \
+    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT $VERILATOR_SIM +define+ERD_SIZE_SMALL \
+      --output-groups 0 -Mdir obj -f $list --top-module $top -o simulator") > "$dir/build.log" 2>&1 \
       || status=$?
   else
     mkdir -p "$dir/obj/tb"
-    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD} --output-groups 0") \
+    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD} $TOP_FLAGS") \
       > "$dir/build.log" 2>&1 || status=$?
     [ "$status" -ne 0 ] || mv "$dir/obj/tb/Verd_tb_top" "$dir/obj/simulator"
   fi
@@ -156,6 +169,30 @@ baseline_run() {
   run_all "$1" "$2" "$3" > "$out/baseline/$2.$3"
 }
 
+# EQUIVALENCE PROOFS
+# The proof of a listed survivor reads gold/rtl and gate/rtl from the row folder, on one core.
+proof() {
+  awk -F '\t' -v id="$1" '$1 == id { print $2 }' "$equivalent" 2> /dev/null
+}
+
+prove() {
+  local dir=$1 id=$2 file status=0
+  file=$(proof "$id")
+  rm -rf "$dir/gold" "$dir/gate"
+  mkdir -p "$dir/gold" "$dir/gate"
+  cp -r "$out/source/rtl" "$dir/gold/"
+  cp -r "$dir/rtl" "$dir/gate/"
+  (cd "$dir" && EQY_ROW=$dir timeout "$PROOF_LIMIT" eqy -f -d eqy "$repo/$file") > "$dir/proof.log" 2>&1 \
+    || status=$?
+  if [ "$status" -eq 0 ] && [ -f "$dir/eqy/PASS" ]; then
+    echo "equivalent	$file passed"
+  elif [ "$status" -eq 124 ]; then
+    echo "survived	$file timed out after ${PROOF_LIMIT} s"
+  else
+    echo "survived	$file did not pass (exit $status)"
+  fi
+}
+
 mutant() {
   local id=$1 file line operator old new kind test dir suite at count result detail=""
   IFS=$'\t' read -r id file line operator old new kind test < <(grep -P "^$id\t" "$table")
@@ -185,7 +222,10 @@ mutant() {
     result=$(build "$dir" "$suite" "$test")
     case $result in passed*) result=$(run_all "$dir" "$suite" "$test") ;; esac
     case $result in
-      passed*) result="survived	${result#passed	}" ;;
+      passed*)
+        result="survived	${result#passed	}"
+        [ -z "$(proof "$id")" ] || result=$(prove "$dir" "$id")
+        ;;
       failed*) result="killed	${result#failed	}" ;;
       crashed*) result="not-run	${result#crashed	}" ;;
     esac
@@ -211,6 +251,12 @@ case ${1:-} in
     ;;
   --mutant)
     mutant "$2"
+
+    # CPU time of the row, read from this shell because a pipeline would run times in a subshell
+    times > "$out/$2/cpu"
+    awk 'NR == 2 { split($1, user, /[ms]/); split($2, sys, /[ms]/)
+      printf "%d\n", 60 * (user[1] + sys[1]) + user[2] + sys[2] + 0.5 }' "$out/$2/cpu" > "$out/$2/cpu.s"
+    mv "$out/$2/cpu.s" "$out/$2/cpu"
     exit
     ;;
 esac
@@ -232,9 +278,10 @@ mkdir -p "$out/source"
 cp -r rtl dv "$out/source/"
 
 # BASELINES AND ROWS
-# The shared top-level build takes every job, then one pool runs the rest, longest builds first so
-# that the unit rows find their baseline in the cache. A row does not wait for its baseline, which
-# is checked below.
+# The unit baselines build on one job each beside the shared top-level build, which takes every job.
+# Then one pool runs the rest, longest first: rows with a proof, top-level rows, then unit rows,
+# which by then find their baseline in the cache. A row does not wait for its baseline, which is
+# checked below.
 mapfile -t tests < <(for id in "${ids[@]}"; do grep -P "^$id\t" "$table" | cut -f 8; done | sort -u)
 top_tests=()
 unit_tests=()
@@ -244,42 +291,39 @@ for test in "${tests[@]}"; do
     unit) unit_tests+=("$test") ;;
   esac
 done
+for test in "${unit_tests[@]}"; do
+  "$0" --baseline unit "$test" &
+done
 if [ ${#top_tests[@]} -gt 0 ]; then
   TB_BUILD_WIDE=$(SIM_JOBS=$JOBS make_value -f dv/tests/tests.mk VALUE='$(TB_BUILD)')
   TB_BUILD_WIDE=$TB_BUILD_WIDE baseline_build top "${top_tests[@]}"
-
-  # A cold cache takes the two precompiled headers of the first build as one, so every later build
-  # would miss on them. A second compile of the same tree settles the cache before the rows start.
-  if [ -n "${OBJCACHE:-}" ] && [ -x "$out/build-top/obj/simulator" ]; then
-    (cd "$out/build-top" && rm -f obj/tb/*.o obj/tb/*.gch obj/tb/*.a \
-      && eval "CCACHE_BASEDIR=$out/build-top $TB_BUILD_WIDE --output-groups 0 --no-verilate") \
-      > "$out/build-top/cache.log" 2>&1 || echo "note: second baseline compile failed, see $out/build-top/cache.log"
-  fi
 fi
 {
-  for test in "${unit_tests[@]}"; do
-    echo "--baseline unit $test"
-  done
   for test in "${top_tests[@]}"; do
     echo "--baseline-run $out/build-top top $test"
   done
   for id in "${ids[@]}"; do
     test=$(grep -P "^$id\t" "$table" | cut -f 8)
-    [ "$(suite "$out/source" "$test")" != top ] || echo "--mutant $id"
-  done
-  for id in "${ids[@]}"; do
-    test=$(grep -P "^$id\t" "$table" | cut -f 8)
-    [ "$(suite "$out/source" "$test")" = top ] || echo "--mutant $id"
-  done
+    if [ -n "$(proof "$id")" ]; then
+      echo "0 $id"
+    elif [ "$(suite "$out/source" "$test")" = top ]; then
+      echo "1 $id"
+    else
+      echo "2 $id"
+    fi
+  done | sort -s -n -k 1,1 | while read -r _ id; do echo "--mutant $id"; done
 } | xargs -P "$parallel" -L 1 "$0"
+wait
 rm -rf "$out/build-top/obj"
 
 # SUMMARY
-waived=$(grep -c -P '^m[0-9]+\t' "$waivers" || true)
+waivers_listed=$(grep -c -P '^m[0-9]+\t' "$waivers" || true)
+cpu=0
 killed=0
+equivalent_rows=0
+waived=0
 survived=0
 not_run=0
-unwaived=0
 broken=0
 declare -A reasons
 for result in "$out"/baseline/*; do
@@ -287,8 +331,10 @@ for result in "$out"/baseline/*; do
 done
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ status detail test suite < "$out/$id/result"
+  row_cpu=$(cat "$out/$id/cpu" 2> /dev/null || echo 0)
+  cpu=$((cpu + row_cpu))
   case $status in
-    killed | survived)
+    killed | survived | equivalent)
       if [ "$(cut -f 1 "$out/baseline/$suite.$test" 2> /dev/null)" != passed ]; then
         status=not-run
         detail="$test fails without the fault"
@@ -298,12 +344,17 @@ for id in "${ids[@]}"; do
   note=""
   case $status in
     killed) killed=$((killed + 1)) ;;
+    equivalent)
+      equivalent_rows=$((equivalent_rows + 1))
+      note=" (proved)"
+      ;;
     survived)
-      survived=$((survived + 1))
-      if grep -q -P "^$id\t" "$waivers"; then
+      # A row with a proof is judged by it alone, whether or not it is also waived.
+      if [ -z "$(proof "$id")" ] && grep -q -P "^$id\t" "$waivers"; then
+        waived=$((waived + 1))
         note=" (waived)"
       else
-        unwaived=$((unwaived + 1))
+        survived=$((survived + 1))
       fi
       ;;
     *)
@@ -312,7 +363,7 @@ for id in "${ids[@]}"; do
       [ "$status" = line-gone ] || broken=$((broken + 1))
       ;;
   esac
-  printf '%-4s %-16s %-14s %s\n' "$id" "$status$note" "$test" "$detail"
+  printf '%-4s %-20s %-14s %5s s  %s\n' "$id" "$status$note" "$test" "$row_cpu" "$detail"
 done
 
 # A row that could not be judged fails the run as a survivor does. A row whose line is gone is
@@ -325,18 +376,18 @@ if [ "$not_run" -gt 0 ]; then
   done
   echo "not run: $summary"
 fi
-if [ "$waived" -gt 2 ]; then
-  echo "error: $waivers waives $waived rows, at most two are allowed"
+if [ "$waivers_listed" -gt 2 ]; then
+  echo "error: $waivers waives $waivers_listed rows, at most two are allowed"
   status=1
 fi
-if [ "$unwaived" -gt 0 ]; then
-  echo "error: $unwaived survivors are not waived"
+if [ "$survived" -gt 0 ]; then
+  echo "error: $survived survivors are neither waived nor proved equivalent"
   status=1
 fi
 if [ "$broken" -gt 0 ]; then
   echo "error: $broken rows could not be judged"
   status=1
 fi
-echo "run time: $((SECONDS - started)) s with $parallel rows at a time"
-echo "mutants: $killed killed, $survived survived, $not_run not run"
+echo "run time: $((SECONDS - started)) s with $parallel rows at a time, $cpu s of CPU in the rows"
+echo "mutants: $killed killed, $equivalent_rows equivalent, $waived waived, $survived survived, $not_run not run"
 exit $status

@@ -78,13 +78,25 @@ Test command: `make ci`
 | make elab | Yosys elaboration of the small and full builds: no latch, loop, undriven or multiply driven net |
 | make test | the register header against the package, the unit testbenches (RAM wrapper, Booth multiplier, open-order table, exposure, reference model self-test) and the top-level test list on fixed seeds, spread over the machine's cores |
 | make formal | the SymbiYosys proofs |
-| make mutants | every live row of the mutant table (deliberate test bugs, each applied to a copy of the design) against the test its row names, on every seed that test has in the list (outside CI, see Known issues) |
+| make mutants | every live row of the mutant table (deliberate test bugs, each applied to a copy of the design) against the test its row names, on every seed that test has in the list. A survivor listed in dv/mutants/equivalent.tsv is judged by its eqy proof |
 | make coverage | line, branch and cover-point coverage of the top-level tests (outside CI) |
 | make model, make model-variants | the Murphi models and their fault variants (outside CI) |
 | make synth, make pnr | the OpenROAD flow (outside CI) |
 
-make ci runs lint, elab, test and formal. A rehearsal of .ci/run from a clean clone with an empty
-HOME took 746 s on 8 cores.
+make ci runs lint, elab, test, formal and mutants. A rehearsal of .ci/run from a clean clone with
+an empty HOME took 746 s on 8 cores before mutants were added to it.
+
+make mutants has to fit in the rest of CI's half hour, which leaves it about 900 s on 8 cores. We
+keep it there as follows:
+- Each row builds on one compile job, and ccache (installed by .ci/run) shares the objects that a
+  one-line fault leaves unchanged. The unmutated builds run first and fill the cache.
+- The unit testbenches compile without C++ optimization and without Verilator's gate pass, in make
+  test as well.
+- The top-level baseline and rows are verilated without Verilator's life, gate, DFG and localize
+  passes. This saves most of the verilation time and keeps a one-line fault from changing the
+  model's class header, which every object includes.
+- The pool starts the longest jobs first: rows with a proof, then top-level rows, then unit rows.
+- A row stops at the first seed that kills it, and a proof is limited to 300 s on one core.
 
 ## Measured results
 
@@ -98,7 +110,7 @@ HOME took 746 s on 8 cores.
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 659,325 cells, 76,404 flops and 739 macros, not met | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 5 of 5 pass: the FIFO unbounded, the history at the design's depth of four and the wheel and skid by k-induction (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 24 killed, 6 survived (2 of them waived), 0 not run, on the final design over two runs; not met | make mutants |
+| Mutants | every live mutant killed or shown equivalent | 24 killed, 0 equivalent, 2 waived, 4 survived, 0 not run, in 744 s at JOBS=4 on a shared machine (2,903 s of CPU); not met | make mutants |
 | Coverage | 90% of lines and branches, every cover point | not measured on this design | make coverage |
 
 make pnr and the gate-level netlist test have not been run. Timing details are in
@@ -127,16 +139,15 @@ make pnr and the gate-level netlist test have not been run. Timing details are i
   is covered by the commit test.
 - The testbench's general check of STATUS.walking fires only while more than nine gate cancels are
   due, the most that the skid buffer and the egress port can hold.
-- make mutants fails, so it is outside make ci in this state. On the final design the table holds
-  30 live rows (19 rows whose lines the loop rebuild removed were retired, m33 to m51 were drawn).
-  The full run took 2,060 s at JOBS=8 on a loaded machine, over CI's time budget, and could not
-  judge the five rows on the open-order unit testbench, which then failed without a fault. After
-  that testbench was fixed, those rows and m43 were run again. Together: 24 killed, 6 survived and
-  0 not run. m34 and m38 are waived with an argument from the code, not a proof. m39 and m42 are
-  argued equivalent, and their eqy checks (dv/mutants/m39.eqy and m42.eqy) did not finish. m33
-  (notional_floored default set) and m41 (first_way default set) survive their unit testbench and
-  also the 62 loop-related top-level runs. m43 is killed by access_bound, the test its row now
-  names.
+- make mutants fails on four survivors that are neither waived nor proved equivalent. On the final
+  design the table holds 30 live rows (19 rows whose lines the loop rebuild removed were retired,
+  m33 to m51 were drawn). m34 and m38 are waived with an argument from the code, not a proof. m39
+  and m42 are argued equivalent, but dv/mutants/equivalent.tsv does not list them yet, so no proof
+  is run for them. m33 (notional_floored default set) and m41 (first_way default set) survive their
+  unit testbench and also the 62 loop-related top-level runs.
+- make ci with mutants has not been rehearsed from a clean clone. The last full mutant run took
+  744 s at JOBS=4 on a machine shared with other builds, from an empty compiler cache. Its 2,903 s
+  of CPU would take about 1,500 s on a host with two cores, over CI's half hour.
 - A walker visit can find its second markable way missing when the set was visited in the round
   before and a client cancel of the same round takes the first choice. The visit then marks
   nothing, and the entry is marked on the lap that follows that cancel (doc/loop.rst).
