@@ -18,7 +18,7 @@ first_test() {
     erd_fifo | erd_sram_sp | erd_sync | erd_reset_sync) echo wrappers ;;
     erd_booth_* | erd_dadda_tree | erd_prefix_add | erd_product_chain) echo booth ;;
     erd_order_table | erd_order_apply | erd_order_reduce | erd_order_resolve | erd_order_images | \
-      erd_report_proc | erd_fwd_history)
+      erd_report_proc | erd_fwd_history | erd_table_banks)
       echo order_table
       ;;
     erd_exposure | erd_exposure_* | erd_bucket_update | erd_position_* | erd_account_state | \
