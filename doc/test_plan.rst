@@ -575,10 +575,10 @@ exclusion is listed here with its reason.
 Results
 -------
 
-We ran ``make coverage`` on the current round loop with 117 runs in the test list. All of them
-passed and were measured. The target passed. It took 14 to 15 minutes at ``JOBS=2`` on a shared
-machine (load average near 12 on 8 cores): about 5 minutes for the build, 8 to 10 minutes for the
-runs (956 to 1,184 s of simulation in all, no run over 35 s) and a few seconds for the report.
+``make coverage`` reports the runs of ``make test``, whose top-level build records line and
+cover-point coverage, so ``make ci`` runs the test list once for both. In a rehearsal of
+``.ci/run`` from a clean clone, all 133 runs of the test list passed and were measured, and the
+target passed.
 
 .. list-table:: Measured coverage
    :header-rows: 1
@@ -590,13 +590,13 @@ runs (956 to 1,184 s of simulation in all, no run over 35 s) and a few seconds f
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 2,625
-     - 2,626
+     - 2,574
+     - 2,575
      - 100.0%
      - 90%
    * - Branches in ``rtl/``
      - 1,266
-     - 1,278
+     - 1,277
      - 99.1%
      - 90%
    * - Cover points
@@ -628,10 +628,9 @@ Every unit not at 100% is listed below with what its uncovered code needs.
        or open quantity near the 48-bit limit (only reachable with rows written through the table
        window)
    * - ``erd_order_table.sv``
-     - 184/185
-     - 54/57
-     - Line 663: the final ``else`` of the lane loop, where every port is the order slot or the
-       report slot, so it cannot be reached. Lines 87 and 93: taken, not counted (see below).
+     - 133/134
+     - 43/45
+     - Lines 87 and 93 and the return on line 94: taken, not counted (see below).
    * - ``erd_exposure.sv``, ``erd_order_resolve.sv``
      - 169/169, 44/44
      - 43/45, 15/18

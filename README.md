@@ -50,7 +50,8 @@ The interface, record formats, reject reasons and register map are specified in
   give store-to-load forwarding.
 - Every table behind one RAM wrapper that registers its request and copies it per block of four
   macros, and every unit decoding its own copy of the window phase.
-- Register accesses to state tables in idle report slots, refused after 16 busy windows.
+- Register accesses to state tables in idle report slots, ahead of walker visits, refused when
+  none of the 16 windows after the command has an idle slot.
 - Kill at global, session and account level from AXI4-Lite or the kill pin, with a cancel-all
   walker that sends gate cancels in idle report slots.
 - Staged configuration committed at epoch boundaries, and an audit stream of two-beat records.
@@ -76,27 +77,22 @@ Test command: `make ci`
 | --- | --- |
 | make lint | Verilator -Wall and slang on the small, layout and full builds |
 | make elab | Yosys elaboration of the small and full builds: no latch, loop, undriven or multiply driven net |
-| make test | the register header against the package, the unit testbenches (RAM wrapper, Booth multiplier, open-order table, exposure, reference model self-test) and the top-level test list on fixed seeds, spread over the machine's cores |
+| make test | the register header against the package, the unit testbenches (RAM wrapper, Booth multiplier, open-order table, exposure, reference model self-test) and the top-level test list on fixed seeds, spread over the machine's cores, on a build that also records coverage |
 | make formal | the SymbiYosys proofs |
 | make mutants | every live row of the mutant table (deliberate test bugs, each applied to a copy of the design) against the test its row names, on every seed that test has in the list. A survivor listed in dv/mutants/equivalent.tsv is judged by its eqy proof |
-| make coverage | line, branch and cover-point coverage of the top-level tests (outside CI) |
+| make coverage | line, branch and cover-point coverage of the top-level runs of make test, against 90% of lines and branches and every cover point of the test plan |
 | make model, make model-variants | the Murphi models and their fault variants (outside CI) |
 | make synth, make pnr | the OpenROAD flow (outside CI) |
 
-make ci runs lint, elab, test, formal and mutants. A rehearsal of .ci/run from a clean clone with
-an empty HOME took 746 s on 8 cores before mutants were added to it.
+make ci runs lint, elab, test, formal, coverage and mutants. A rehearsal of .ci/run from a clean
+clone with an empty HOME took 1,129 s on 8 cores, of which
+make mutants took 526 s.
 
-make mutants has to fit in the rest of CI's half hour, which leaves it about 900 s on 8 cores. We
-keep it there as follows:
-- Each row builds on one compile job, and ccache (installed by .ci/run) shares the objects that a
-  one-line fault leaves unchanged. The unmutated builds run first and fill the cache.
-- The unit testbenches compile without C++ optimization and without Verilator's gate pass, in make
-  test as well.
-- The top-level baseline and rows are verilated without Verilator's life, gate, DFG and localize
-  passes. This saves most of the verilation time and keeps a one-line fault from changing the
-  model's class header, which every object includes.
-- The pool starts the longest jobs first: rows with a proof, then top-level rows, then unit rows.
-- A row stops at the first seed that kills it, and a proof is limited to 300 s on one core.
+make mutants fits in CI's half hour because each row builds on one compile job with ccache
+(installed by .ci/run) serving what a one-line fault leaves unchanged, the unit testbenches compile
+without C++ optimization, the top-level rows are verilated without the passes that would change
+the model's shared class header, and a row stops at the first seed that kills it. A proof is
+limited to 300 s on one core.
 
 ## Measured results
 
@@ -106,19 +102,19 @@ keep it there as follows:
 | Throughput | one order and one report every 4 cycles without backpressure | 4,000 orders and 4,000 reports in 3,999 windows, 0 stall cycles on either input | make test (full_rate) |
 | Egress backpressure | 16 beats taken before ingress ready drops | 16 beats (eight orders) taken with egress stalled, verdicts unmoved | make test (skid_backpressure) |
 | Kill | every order 4 or more cycles after a kill rejected | kill test passes for AXI4-Lite and pin at every level | make test (kill) |
-| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +307.5 ps after synthesis at full size, no failing endpoint | make synth |
-| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 659,325 cells, 76,404 flops and 739 macros, not met | make synth |
+| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +253.8 ps after synthesis at full size, no failing endpoint | make synth |
+| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 662,615 cells, 76,404 flops and 739 macros, not met | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 5 of 5 pass: the FIFO unbounded, the history at the design's depth of four and the wheel and skid by k-induction (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 24 killed, 0 equivalent, 2 waived, 4 survived, 0 not run, in 744 s at JOBS=4 on a shared machine (2,903 s of CPU); not met | make mutants |
-| Coverage | 90% of lines and branches, every cover point | not measured on this design | make coverage |
+| Mutants | every live mutant killed or shown equivalent | 30 live rows: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 survived, 0 not run | make mutants |
+| Coverage | 90% of lines and branches, every cover point | lines 2,574 of 2,575 (100.0%), branches 1,266 of 1,277 (99.1%), 109 of 109 cover points hit, over 133 passing runs | make coverage |
 
 make pnr and the gate-level netlist test have not been run. Timing details are in
 [doc/timing.rst](doc/timing.rst).
 
 ## Known issues
 
-- The gate is larger than its first synthesis: 659,325 cells and 76,404 flops against 534,615 and
+- The gate is larger than its first synthesis: 662,615 cells and 76,404 flops against 534,615 and
   58,221 (make synth). Most of the growth is the replicated request stage of the RAM wrapper (about
   17,000 flops, 8,224 of them in the instrument table, whose 128 single-column macros need 32
   copies of every write-data bit), the loop's two-lane histories and the images it keeps for both
@@ -129,25 +125,24 @@ make pnr and the gate-level netlist test have not been run. Timing details are i
   stage is read for only some fields by its consumers.
 - make pnr and the gate-level netlist test were not run, and make synth times setup at the slow
   corner only, before placement.
-- make coverage was not run on this design. The last measurement, on the previous loop, left 9 of
-  103 cover points unhit, and cover points for the access bound and the walker order were not added.
-- A full-size walk takes at least about 0.8 ms, because the walker keeps one visit in flight so
-  that its gate cancels leave in set order.
-- During a walk, visits take idle report slots before state-table accesses, so under report load an
-  access can be refused after 16 windows. No test covers that case.
-- No top-level test catches a staged instrument row being read before it drains; the account path
-  is covered by the commit test.
-- The testbench's general check of STATUS.walking fires only while more than nine gate cancels are
-  due, the most that the skid buffer and the egress port can hold.
-- make mutants fails on four survivors that are neither waived nor proved equivalent. On the final
-  design the table holds 30 live rows (19 rows whose lines the loop rebuild removed were retired,
-  m33 to m51 were drawn). m34 and m38 are waived with an argument from the code, not a proof. m39
-  and m42 are argued equivalent, but dv/mutants/equivalent.tsv does not list them yet, so no proof
-  is run for them. m33 (notional_floored default set) and m41 (first_way default set) survive their
-  unit testbench and also the 62 loop-related top-level runs.
-- make ci with mutants has not been rehearsed from a clean clone. The last full mutant run took
-  744 s at JOBS=4 on a machine shared with other builds, from an empty compiler cache. Its 2,903 s
-  of CPU would take about 1,500 s on a host with two cores, over CI's half hour.
+- A full-size walk takes at least about 0.8 ms. The walker stays on a set until a visit result
+  comes back with nothing marked, about five windows after its launch, and the visits it launched
+  to the set meanwhile are discarded.
+- Two points of the design are never reached by a test: a walker visit in the same window as an
+  accepted client cancel of the entry it would mark (erd_order_apply.sv), and a worst-case position
+  beyond the 48-bit audit field, which only rows written through the table window can reach. The
+  specification does not say how such a position is given in the audit record.
+- The specification does not say which instrument row sets the notional of a fill that arrives in
+  the window of a COMMIT boundary, so staged_rows and random_mix keep fills away from the boundary.
+- The testbench does not check how soon STATUS.walking falls after a walk, because the
+  specification gives no bound.
+- The reference model resolves a walker mark left open by a kill cleared in mid-walk from the
+  gate's verdict or gate cancel. Three cases remain loose: a table WRITE refused while such a mark
+  is open is undone only in the live state, so a replay could apply it again; a new kill meeting an
+  open mark allows one gate cancel too many; and an entry written back with both cancel flags clear
+  during a walk may or may not get a second gate cancel, which the model allows without requiring
+  (walk_write_remark checks the exact outcome). random_mix also keeps cancels and replaces away
+  from entries whose mark is open.
 - A walker visit can find its second markable way missing when the set was visited in the round
   before and a client cancel of the same round takes the first choice. The visit then marks
   nothing, and the entry is marked on the lap that follows that cancel (doc/loop.rst).
