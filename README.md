@@ -85,8 +85,8 @@ Test command: `make ci`
 | make synth, make pnr | the OpenROAD flow (outside CI) |
 
 make ci runs lint, elab, test, formal, coverage and mutants. A rehearsal of .ci/run from a clean
-clone with an empty HOME took 1,129 s on 8 cores, of which
-make mutants took 526 s.
+clone with an empty HOME took 1,129 s on 8 cores, of which make
+mutants took 526 s.
 
 make mutants fits in CI's half hour because each row builds on one compile job with ccache
 (installed by .ci/run) serving what a one-line fault leaves unchanged, the unit testbenches compile
