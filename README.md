@@ -68,8 +68,8 @@ The interface, record formats, reject reasons and register map are specified in
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and for the targets
-outside CI the OpenROAD flow scripts and Rumur.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and ccache, and for
+the targets outside CI the OpenROAD flow scripts and Rumur.
 
 Test command: `make ci`
 
