@@ -341,9 +341,16 @@ module erd_exposure
   assign write_position = regs_state_write_row_q[POSITION_ENTRY_WIDTH-1:0];
   assign write_account  = regs_state_write_row_q[ACCOUNT_STATE_WIDTH-1:0];
 
+  // A register write first on the order's account is the order's starting row.
+  // verilator lint_off UNUSEDSIGNAL
+  account_state_t order_account_base;  // bucket level and open notional are read
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign order_account_base = round_q.report_first && round_q.same_account
+      && round_q.report_account_write ? write_account : account_l1[LANE_ORDER];
+
   // L1: EXECUTED NOTIONAL AND BUCKET
-  // A fill adds its executed notional, saturating at 2^96 - 1. The order's bucket starts from a
-  // register write made first on its row, else from its own row.
+  // A fill adds its executed notional, saturating at 2^96 - 1.
   logic [NOTIONAL_WIDTH-1:0] executed_sum;
   logic executed_carry;
   logic [NOTIONAL_WIDTH-1:0] executed_fill_q;
@@ -365,8 +372,7 @@ module erd_exposure
       .carry_out(executed_carry)
   );
 
-  assign level_before = round_q.report_first && round_q.same_account && round_q.report_account_write
-      ? write_account.bucket_level : account_l1[LANE_ORDER].bucket_level;
+  assign level_before = order_account_base.bucket_level;
 
   erd_bucket_update u_bucket_update (
       .level         (level_before),
@@ -452,27 +458,25 @@ module erd_exposure
   logic [1:0] credit_overflow;
 
   erd_credit_check u_credit_check (
-      .order_open       (round_q.report_first && round_q.same_account
-          && round_q.report_account_write ? write_account.open_notional
-                                          : account_l1[LANE_ORDER].open_notional),
-      .order_executed(order_executed),
-      .report_open(account_l1[LANE_REPORT].open_notional),
-      .credit_limit(credit_limit_w4),
-      .order_change(otable_expo_order_reservation_l2),
-      .report_change(report_change),
-      .fill_release(otable_expo_release_l2),
-      .order_moves(order_moves),
-      .report_first(round_q.report_first),
-      .same_account(round_q.same_account && !round_q.report_account_write),
-      .same_entry(same_entry),
-      .order_open_low(order_open_low),
-      .order_open_high(order_open_high),
-      .report_open_low(report_open_low),
-      .report_open_high(report_open_high),
-      .order_floor_wins(order_floor_wins),
+      .order_open       (order_account_base.open_notional),
+      .order_executed   (order_executed),
+      .report_open      (account_l1[LANE_REPORT].open_notional),
+      .credit_limit     (credit_limit_w4),
+      .order_change     (otable_expo_order_reservation_l2),
+      .report_change    (report_change),
+      .fill_release     (otable_expo_release_l2),
+      .order_moves      (order_moves),
+      .report_first     (round_q.report_first),
+      .same_account     (round_q.same_account && !round_q.report_account_write),
+      .same_entry       (same_entry),
+      .order_open_low   (order_open_low),
+      .order_open_high  (order_open_high),
+      .report_open_low  (report_open_low),
+      .report_open_high (report_open_high),
+      .order_floor_wins (order_floor_wins),
       .report_floor_wins(report_floor_wins),
       .credit_over_limit(credit_over_limit),
-      .credit_overflow(credit_overflow)
+      .credit_overflow  (credit_overflow)
   );
 
   // L2 REGISTERS
