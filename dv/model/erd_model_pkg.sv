@@ -273,7 +273,6 @@ package erd_model_pkg;
     row_image_t order_invalid[int unsigned];  // rows written with valid 0
     bit order_stale[int unsigned];  // freed rows with unknown contents
     int unsigned mark_uncertain[int unsigned];  // gate cancels due before the open mark
-    bit remark_clean[int unsigned];  // re-marks opened with every earlier cancel already seen
     position_entry_t positions[int unsigned];
     row_image_t position_invalid[int unsigned];
     bit position_stale[int unsigned];
@@ -386,6 +385,11 @@ package erd_model_pkg;
     protected int unsigned access_way;
     protected erd_model_state access_before;
     protected row_image_t access_written;
+    protected bit access_rearms;  // an open-order WRITE accepted while a kill bit was set
+    protected bit access_marked;  // the written entry was marked for the WRITE
+    protected cancel_key_t access_mark_key;
+    protected bit access_mark_existed;
+    protected gate_cancel_t access_mark_before;
     protected longint unsigned report_cycles[$];
     protected longint unsigned history_arrival[$];
     protected erd_model_state history_state[$];
@@ -414,7 +418,7 @@ package erd_model_pkg;
 
     // DECISIONS KEPT FOR REPLAYS, BY CALL NUMBER
     protected bit refused_calls[longint unsigned];  // state-table commands answered SLVERR
-    protected bit [1:0] remark_decision[longint unsigned];  // {passed, clean} of a WRITE
+    protected int unsigned rearm_required[longint unsigned];  // cancels a rearming WRITE requires
 
     function new();
       invariant_errors = 0;
@@ -441,7 +445,7 @@ package erd_model_pkg;
       branches.delete();
       branch_log.delete();
       refused_calls.delete();
-      remark_decision.delete();
+      rearm_required.delete();
       call_count = 0;
       verdicts_pushed = 0;
       audits_pushed = 0;
@@ -719,7 +723,6 @@ package erd_model_pkg;
       previous = order_last_set;
       order_last_set = set;
       if (set < previous) order_wraps++;
-      settle_passed_remarks();
       return set >= previous || order_wraps <= st.walk_laps;
     endfunction
 
@@ -815,6 +818,7 @@ package erd_model_pkg;
         return 1'b0;
       end
       command_slots.push_back(taken);
+      if (access_rearms && taken > relap_cycle) relap_cycle = taken;
       if (access_answer_cycle > taken + 6 * WINDOW_CYCLES) begin
         complaint = $sformatf(
             "state-table command accepted at %0d took window %0d at %0d but was answered at %0d, after %0d",
@@ -2136,15 +2140,16 @@ package erd_model_pkg;
     // The walker's marks are taken at once, since their timing is free and only their set is
     // checked.
     // An open mark met by a new kill is settled, because the new lap marks the entry if the old
-    // walk did not, and either way exactly one cancel follows the ones due before it. A WRITE of
-    // the entry still waiting for its slot may land after that lap's visit, so it stays open.
+    // walk did not, and either way exactly one cancel follows the ones due before it. An entry
+    // whose WRITE still waits for its slot is marked once after the WRITE whichever comes first,
+    // because the WRITE rearms the walk if the kill is in force by then.
     protected function void walker_scan();
       foreach (st.orders[index]) begin
         order_entry_t entry = st.orders[index];
         cancel_key_t  key = {entry.session, entry.client_order_id};
         if (!covered(entry)) continue;
         if (!entry.cancel_requested && !entry.cancel_pending) begin
-          if (write_pending(index)) open_remark(index, 1'b0);
+          if (write_pending(index)) mark_written(index, 1'b1, old_row_markable(index));
           else mark_entry(index);
         end else if (st.mark_uncertain.exists(index) && !write_pending(index)) begin
           if (cancel_set.exists(key)) begin
@@ -2199,64 +2204,79 @@ package erd_model_pkg;
         cancel_key_t  key = {entry.session, entry.client_order_id};
         if (!entry.cancel_requested || covered(entry) || !cancel_set.exists(key)) continue;
         if (seen_count(key) >= cancel_set[key].allowed) continue;
-        st.remark_clean.delete(index);
         st.mark_uncertain[index] = seen_count(key);
         cancel_set[key].required = seen_count(key);
       end
     endfunction
 
-    // An entry written unmarked during a walk is marked again only if a later visit of the walk
-    // reaches its set. A walker already past the set in its last lap never comes back, and
-    // otherwise the mark stays open until the gate shows it. The decision is kept for replays,
-    // which see later gate cancels.
-    protected function void remark_written(int unsigned slot);
-      order_entry_t entry = st.orders[slot];
-      cancel_key_t key = {entry.session, entry.client_order_id};
-      int unsigned base = cancel_set.exists(key) ? cancel_set[key].required : 0;
+    // An accepted WRITE of an open order starts another lap while any kill bit is set, so the entry
+    // it leaves unmarked in a killed scope is marked once more. The count is exact when every
+    // cancel due before the WRITE has been seen, because the visits that made them came before its
+    // slot. A mark still unseen may come from a visit after the slot, which then marks the written
+    // row, and the lap finds nothing left, so one cancel fewer is allowed. The count is kept for
+    // replays, which see later gate cancels.
+    protected function void rearm_by_write(int unsigned slot);
       longint unsigned number = this_call();
-      if (!replaying || !remark_decision.exists(number))
-        remark_decision[number] = {
-          walker_passed(open_set_of(entry.session, entry.client_order_id)), seen_count(key) >= base
-        };
-      if (remark_decision[number][1]) return;
-      open_remark(slot, remark_decision[number][0]);
+      grant_lap();
+
+      // The lap begins at the slot, up to the last of the command's windows.
+      if (st.last_walk_start < call_cycle + WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 1))
+        st.last_walk_start = call_cycle + WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 1);
+      if (!relap_known || call_cycle > relap_cycle) relap_cycle = call_cycle;
+      relap_known = 1'b1;
+      if (!replaying && access_open) access_rearms = 1'b1;
+
+      if (st.orders.exists(
+              slot
+          ) && covered(
+              st.orders[slot]
+          ) && !st.orders[slot].cancel_requested && !st.orders[slot].cancel_pending) begin
+        order_entry_t entry = st.orders[slot];
+        cancel_key_t  key = {entry.session, entry.client_order_id};
+        if (!replaying || !rearm_required.exists(number)) begin
+          int unsigned required = cancel_set.exists(key) ? cancel_set[key].required : 0;
+          rearm_required[number] = seen_count(key) >= required ? seen_count(key) + 1 : required;
+        end
+        mark_written(slot, 1'b0, old_row_markable(slot));
+        cancel_set[key].required = rearm_required[number];
+      end
+      if (!st.scan_due) walker_scan();
     endfunction
 
-    protected function void open_remark(int unsigned slot, bit clean);
+    // Marks the entry a WRITE left unmarked with one cancel more than were due before it, or seen
+    // if more were. A further cancel is allowed when a visit may have marked the row before the
+    // WRITE replaced it.
+    protected function void mark_written(int unsigned slot, bit exact, bit extra);
       order_entry_t entry = st.orders[slot];
       cancel_key_t key = {entry.session, entry.client_order_id};
-      int unsigned base = cancel_set.exists(key) ? cancel_set[key].required : 0;
+      bit existed = cancel_set.exists(key);
+      int unsigned allowed = existed ? cancel_set[key].allowed : 0;
+      int unsigned required = existed ? cancel_set[key].required : 0;
+      if (write_pending(slot) && !access_marked) begin
+        access_marked = 1'b1;
+        access_mark_key = key;
+        access_mark_existed = existed;
+        if (existed) access_mark_before = cancel_set[key];
+      end
       mark_entry(slot);
-      cancel_set[key].required = base;
-      st.mark_uncertain[slot]  = base;
-      if (clean) st.remark_clean[slot] = 1'b1;
-      else st.remark_clean.delete(slot);
+      cancel_set[key].allowed = allowed + 1 + int'(extra);
+      cancel_set[key].required = exact ?
+          (seen_count(key) > required ? seen_count(key) : required) + 1 : required;
+      if (write_pending(slot)) begin
+        row_image_t care;
+        access_written = state_image(st, TABLE_OPEN_ORDER, slot / WAYS, slot % WAYS, care);
+      end
     endfunction
 
-    // Whether the gate cancels seen so far show the walker past `set` in the last lap it has.
-    protected function bit walker_passed(int unsigned set);
-      return order_generation == st.walk_generation && order_wraps >= st.walk_laps &&
-          order_last_set > set;
-    endfunction
-
-    // A gate cancel of a higher set in the last lap, seen before the cancel of an open re-mark,
-    // shows that the walker left the entry's set without marking it again.
-    protected function void settle_passed_remarks();
-      int unsigned slots[$];
-      foreach (st.mark_uncertain[slot]) begin
-        order_entry_t entry;
-        cancel_key_t  key;
-        if (!st.orders.exists(slot) || !st.remark_clean.exists(slot)) continue;
-        entry = st.orders[slot];
-        key   = {entry.session, entry.client_order_id};
-        if (!covered(entry) || !walker_passed(slot / WAYS) || branch_on(slot, key)) continue;
-        if (write_pending(slot) || seen_count(key) > st.mark_uncertain[slot]) continue;
-        slots.push_back(slot);
-      end
-      foreach (slots[i]) begin
-        order_entry_t entry = st.orders[slots[i]];
-        settle_everywhere(slots[i], {entry.session, entry.client_order_id}, 1'b0);
-      end
+    // Whether a visit could have marked the row that a pending WRITE replaced, with the same key.
+    protected function bit old_row_markable(int unsigned slot);
+      order_entry_t entry;
+      if (!write_pending(slot) || !access_before.orders.exists(slot)) return 1'b0;
+      entry = access_before.orders[slot];
+      return {entry.session, entry.client_order_id} ==
+          {st.orders[slot].session, st.orders[slot].client_order_id} && covered(
+          entry
+      ) && !entry.cancel_requested && !entry.cancel_pending;
     endfunction
 
     protected function void excuse_cancels(order_entry_t entry);
@@ -2520,12 +2540,11 @@ package erd_model_pkg;
         if (entry.valid) begin
           st.orders[slot] = entry;
           st.order_invalid.delete(slot);
-          if (st.walk_running && covered(entry) && !entry.cancel_requested && !entry.cancel_pending)
-            remark_written(slot);
         end else begin
           st.orders.delete(slot);
           st.order_invalid[slot] = image;
         end
+        if (kill_set_anywhere()) rearm_by_write(slot);
       end else if (table_id == TABLE_POSITION) begin
         position_entry_t position = image[POSITION_ENTRY_BITS-1:0];
         st.position_stale.delete(slot);
@@ -2565,6 +2584,8 @@ package erd_model_pkg;
       access_row = row;
       access_way = way;
       access_before = st.clone();
+      access_rearms = 1'b0;
+      access_marked = 1'b0;
       read_candidates.delete();
       read_candidate_care.delete();
       read_settled = 1'b0;
@@ -2616,6 +2637,21 @@ package erd_model_pkg;
       undo_access(st, 1'b1);
       foreach (branches[i]) if (branches[i].first_call > access_call) undo_access(branches[i].state, 1'b0);
       if (cp_valid && cp_first_call > access_call) undo_access(cp_state, 1'b0);
+
+      // Cancel counts of the written entry
+      if (access_marked) begin
+        unmark_refused(cancel_set);
+        foreach (branches[i])
+        if (branches[i].first_call > access_call) unmark_refused(branches[i].cancel_set);
+        if (cp_valid && cp_first_call > access_call) unmark_refused(cp_cancel_set);
+        access_marked = 1'b0;
+      end
+      if (access_table == TABLE_OPEN_ORDER && kill_set_anywhere() && !st.scan_due) walker_scan();
+    endfunction
+
+    protected function void unmark_refused(ref cancel_table_t cancels);
+      if (!access_mark_existed) cancels.delete(access_mark_key);
+      else cancels[access_mark_key] = access_mark_before;
     endfunction
 
     // A refused READ leaves TABLE_DATA as it was, and a refused WRITE leaves its row.
@@ -2650,8 +2686,6 @@ package erd_model_pkg;
         if (access_before.mark_uncertain.exists(slot))
           state.mark_uncertain[slot] = access_before.mark_uncertain[slot];
         else state.mark_uncertain.delete(slot);
-        if (access_before.remark_clean.exists(slot)) state.remark_clean[slot] = 1'b1;
-        else state.remark_clean.delete(slot);
       end else if (access_table == TABLE_POSITION) begin
         if (access_before.positions.exists(slot))
           state.positions[slot] = access_before.positions[slot];

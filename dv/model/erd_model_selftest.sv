@@ -1114,6 +1114,19 @@ module erd_model_selftest;
     return allowed;
   endfunction
 
+  function automatic bit gate_cancel_ordered(int account, bit [63:0] id);
+    int unsigned set;
+    int unsigned previous;
+    bit [255:0] beat = cancel_beat(0, S0, account, 33, id);
+    bit allowed = model.gate_cancel_seen(beat, '0, {model.gate_cancel_next, 1'b1});
+    return model.gate_cancel_in_order(beat, set, previous) && allowed;
+  endfunction
+
+  function automatic bit marked(bit [63:0] id);
+    order_entry_t entry;
+    return model.get_order(8'(S0), id, entry) && entry.cancel_requested && entry.cancel_pending;
+  endfunction
+
   function automatic int way_of(bit [63:0] id);
     bit exact;
     int set = open_set_of(5'(S0), id);
@@ -1124,29 +1137,41 @@ module erd_model_selftest;
     return -1;
   endfunction
 
-  // Writes the entry back with both cancel flags clear.
-  function automatic void write_unmarked(string name, bit [63:0] id);
+  // Writes the entry back with both cancel flags clear, and leaves the command waiting for its slot
+  // unless `settle` is set.
+  function automatic void write_unmarked(string name, bit [63:0] id, bit settle = 1'b1);
     order_entry_t entry;
     row_image_t image = '0;
     int way = way_of(id);
+    bit [1:0] response;
     check({name, ": entry found"}, way >= 0 && model.get_order(8'(S0), id, entry));
     entry.cancel_requested = 1'b0;
     entry.cancel_pending = 1'b0;
     image[ORDER_ENTRY_BITS-1:0] = entry;
-    check({name, ": WRITE"}, table_command(
-          TABLE_OPEN_ORDER, open_set_of(5'(S0), id), way, COMMAND_WRITE, image) == RESP_OKAY);
+    for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
+      void'(write(REG_TABLE_DATA + 12'(4 * word), image[32*word+:32]));
+    end
+    void'(write(REG_TABLE_SELECT, TABLE_OPEN_ORDER));
+    void'(write(REG_TABLE_ROW, {6'b0, 2'(way), 24'(open_set_of(5'(S0), id))}));
+    response = write(REG_TABLE_COMMAND, COMMAND_WRITE);
+    check({name, ": WRITE"}, response == RESP_OKAY);
+    if (settle) settle_access(response);
   endfunction
 
-  // Accounts 12 and 13 hold orders of session 0 in the sets named below and nothing else.
+  // Accounts 12 to 14 hold orders of session 0 in the sets named below and nothing else.
   function automatic void open_marks();
-    int sets[5] = '{2, 9, 5, 13, 1};
-    int accounts[5] = '{12, 12, 13, 13, 13};
-    bit [63:0] ids[5];
+    int sets[6] = '{2, 9, 5, 13, 1, 7};
+    int accounts[6] = '{12, 12, 13, 13, 13, 14};
+    bit [63:0] ids[6];
     order_entry_t entry;
+    longint unsigned relap;
+    string complaint;
+    int killed[4] = '{6, 8, 9, 16};  // accounts killed by the earlier steps
     void'(write(REG_CONTROL, 0));
     cyc += 4;
     direct_write("account 12", TABLE_ACCOUNT, 12, plain_account(3'd0, BIG[95:0]));
     direct_write("account 13", TABLE_ACCOUNT, 13, plain_account(3'd0, BIG[95:0]));
+    direct_write("account 14", TABLE_ACCOUNT, 14, plain_account(3'd0, BIG[95:0]));
     void'(write(REG_CONTROL, 1));
     cyc += 4;
     foreach (sets[i]) begin
@@ -1176,7 +1201,7 @@ module erd_model_selftest;
     cyc += 4;
     check("the unsent mark in set 9 is open again", cancel_counts(ids[1], 1, 0));
 
-    // A write back after the walker has passed the set is not marked again
+    // A write back during a walk starts another lap, which marks the entry once more
     cyc += 16;
     model.walk_seen_idle(cyc);
     void'(write(REG_KILL_ACCOUNT_INDEX, 13));
@@ -1186,30 +1211,74 @@ module erd_model_selftest;
     check("cancel of set 5", gate_cancel(13, ids[2]));
     void'(write(REG_CONTROL, 0));
     cyc += 4;
+    relap = model.relap_cycle;
     write_unmarked("write back in set 1", ids[4]);
-    check("set 1 is not marked again", cancel_counts(ids[4], 1, 1) &&
-          model.get_order(8'(S0), ids[4], entry) && !entry.cancel_requested);
-
-    // One in the walker's set stays open until a higher set shows it passed
+    check("the WRITE grants a lap", model.relap_known && model.relap_cycle > relap);
+    check("set 1 requires exactly one more cancel", cancel_counts(ids[4], 2, 2) && marked(ids[4]));
+    check("which may come back through set 1", gate_cancel_ordered(13, ids[4]));
     write_unmarked("write back in set 5", ids[2]);
-    check("set 5 may be marked again", cancel_counts(ids[2], 2, 1));
-    check("cancel of set 13", gate_cancel(13, ids[3]));
-    check("set 5 was passed unmarked", cancel_counts(ids[2], 1, 1) &&
-          model.get_order(8'(S0), ids[2], entry) && !entry.cancel_requested &&
-          !entry.cancel_pending);
-    check("so its second cancel is refused", !gate_cancel(13, ids[2]));
+    check("set 5 requires exactly one more cancel", cancel_counts(ids[2], 2, 2) && marked(ids[2]));
+
+    // A write back before the entry's cancel has left may meet the visit after its slot
+    write_unmarked("write back in set 13 before its cancel", ids[3]);
+    check("set 13 requires one cancel and allows two", cancel_counts(ids[3], 2, 1) && marked(ids[3]
+          ));
+    check("first cancel of set 13", gate_cancel_ordered(13, ids[3]));
+    check("second cancel of set 5", gate_cancel_ordered(13, ids[2]));
+    check("second cancel of set 13", gate_cancel_ordered(13, ids[3]));
+    check("a third cancel of set 13 is refused", !gate_cancel(13, ids[3]));
+
+    // A write back outside the killed scopes marks nothing
+    write_unmarked("write back in set 2 of a cleared account", ids[0]);
+    check("set 2 stays unmarked", cancel_counts(ids[0], 1, 1) && !marked(ids[0]));
+
+    // A refused WRITE takes its mark back
+    write_unmarked("write back in set 1 refused later", ids[4], 1'b0);
+    check("set 1 is marked for the WRITE", cancel_counts(ids[4], 3, 3) && marked(ids[4]));
+    cyc += 8;
+    check("the WRITE is refused", model.state_access_done(cyc, RESP_SLVERR, complaint));
+    check("set 1 keeps its two cancels", cancel_counts(ids[4], 2, 2) && marked(ids[4]));
+
+    // A kill while a WRITE waits may meet the old row first
+    write_unmarked("write back in set 7 before its kill", ids[5], 1'b0);
+    check("set 7 is not marked before its kill", !model.cancel_set.exists({5'(S0), ids[5]}
+          ) && !marked(ids[5]));
+    void'(write(REG_KILL_ACCOUNT_INDEX, 14));
+    void'(write(REG_KILL_ACCOUNT, 1));
+    cyc += 4;
+    void'(model.gate_cancels_missing());
+    check("the kill requires one cancel of set 7 and allows two", cancel_counts(ids[5], 2, 1
+          ) && marked(ids[5]));
+    settle_access(RESP_OKAY);
+    check("cancel of set 7", gate_cancel(14, ids[5]));
+    void'(write(REG_KILL_ACCOUNT, 0));
+    void'(write(REG_KILL_ACCOUNT_INDEX, 13));
+    void'(write(REG_KILL_ACCOUNT, 0));
+
+    // A WRITE while no kill bit is set starts nothing
+    void'(write(REG_KILL_SESSION, 0));
+    foreach (killed[i]) begin
+      void'(write(REG_KILL_ACCOUNT_INDEX, killed[i]));
+      void'(write(REG_KILL_ACCOUNT, 0));
+    end
+    cyc += 4;
+    relap = model.relap_cycle;
+    write_unmarked("write back in set 5 with no kill", ids[2]);
+    check("no lap with no kill", model.relap_cycle == relap);
+    check("set 5 is left unmarked", !marked(ids[2]) && cancel_counts(ids[2], 2, 2));
 
     // A new kill after the write back marks it again for certain
-    write_unmarked("write back in set 13", ids[3]);
-    check("set 13 may be marked again", cancel_counts(ids[3], 2, 1));
     void'(write(REG_KILL_SESSION, 32'h1 << S0 | 32'h1 << S2 | 32'h1 << S3));
     cyc += 4;
     void'(model.gate_cancels_missing());
-    check("the new lap requires the second cancel", cancel_counts(ids[3], 2, 2));
-    check("second cancel of set 13", gate_cancel(13, ids[3]));
-    check("a third is refused", !gate_cancel(13, ids[3]));
+    check("the new lap requires the third cancel", cancel_counts(ids[2], 3, 3) && marked(ids[2]));
+    check("third cancel of set 5", gate_cancel(13, ids[2]));
+    check("a fourth is refused", !gate_cancel(13, ids[2]));
     void'(write(REG_KILL_SESSION, 32'h1 << S2 | 32'h1 << S3));
-    void'(write(REG_KILL_ACCOUNT, 0));
+    foreach (killed[i]) begin
+      void'(write(REG_KILL_ACCOUNT_INDEX, killed[i]));
+      void'(write(REG_KILL_ACCOUNT, 1));
+    end
     void'(write(REG_CONTROL, 1));
     cyc += 4;
   endfunction
