@@ -173,8 +173,9 @@ Tests
      - The kill pin held and the kill registers written during init, with a READ accepted in the
        cycle the streams open, then orders after init
    * - walk_write_remark
-     - An entry marked by a walk and written back with both cancel flags clear, then marked again by
-       a new kill's lap, and a write-back after the walker has passed the entry's set
+     - An entry marked by a walk and written back with both cancel flags clear, then marked again
+       before a new kill's lap ends, and a write-back after the walker has passed the entry's set,
+       marked again by the lap that the WRITE starts
    * - walk_rate
      - Kills with no traffic and egress ready: over an empty table with the kill bit rising at each
        phase, a second kill in the middle of such a walk at each phase, a table whose killed account
@@ -186,13 +187,17 @@ Tests
        before the kill write to one cycle after it, in a walk from idle and in a lap that begins in
        the middle of a walk. The test counts the cases whose cancel shares the window of that visit
    * - walk_write_passed
-     - An entry written back with both cancel flags clear right after the gate cancel of the next
-       set has left gets no second gate cancel from that walk, and one from the next kill
+     - An entry of a killed account written back with both cancel flags clear before the walk's
+       visit of its set, while that visit is in flight and after the walk has passed the set. It
+       gets one gate cancel in the first case and two in the others, and STATUS.walking stays 1 for
+       a lap after the WRITE's slot and reads 0 by the slot's last cycle + 4V + 20. A WRITE of an
+       entry of an account not killed, with another account killed and no walk running, starts a
+       walk of one lap with no gate cancel, and a WRITE with no kill bit set starts no walk
    * - walk_write_settle
      - An entry written back with both cancel flags clear while the walker is held at its set, and
        again after eight idle windows with the next marked set six sets above it, each followed by
-       a walk to its end with no new kill. The model must have settled the mark from the gate
-       cancels and must read the entry's flags exactly.
+       a walk to its end with no new kill. The entry must get exactly two gate cancels and read back
+       marked, as the model holds it
    * - walk_clear_rekill
      - A kill cleared in mid-walk and set again, once with the walker held before the entry by a
        report in every window and once with the entry's gate cancel held in the stalled skid buffer
@@ -311,13 +316,13 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        exchange reject of a cancel, a kill during a walk extends it, gate cancels in set order from
        set 0 with one return per extension and in way order within a set, STATUS.walking held while
        gate cancels wait for egress and down within 20 cycles of the walk's last visit (bound
-       checker) and by ts + 4V + 20 with no traffic, no visit before init, a written-back entry
-       marked again or left until the next kill, a client cancel that takes the entry a visit would
-       mark
+       checker) and by ts + 4V + 20 with no traffic, no visit before init, a new lap after a WRITE
+       of an open order while a kill bit is set, which marks a written-back entry again, a client
+       cancel that takes the entry a visit would mark
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
        walk_rate, walk_client_cancel, walk_write_passed, walk_write_settle, walk_clear_rekill,
        random_mix, random_full
-     - cover_walker_mark, cover_walker_rewalk, cover_walker_entries_left,
+     - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
        cover_walker_visit_dropped, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,
        cover_walker_visit_with_client_cancel, cover_audit_gate_cancel,
@@ -507,6 +512,8 @@ there breaks the coverage build, which is intended.
      - a walker visit marks an entry
    * - cover_walker_rewalk
      - an exchange reject of a cancel asks the walker for another lap
+   * - cover_walker_write_rearm
+     - a state-table WRITE of the open-order table enters the loop while a kill bit is set
    * - cover_walker_entries_left
      - a walker visit leaves markable entries in its set
    * - cover_walker_visit_dropped

@@ -573,6 +573,10 @@ module erd_cover
   cover property (result_l5 && otable_kill_visit_mark_l5);
   cover_walker_rewalk :
   cover property (result_l5 && otable_kill_rewalk_l5);
+  cover_walker_write_rearm :
+  cover property (window_start && ingress_all_report_w4.kind == EVENT_ACCESS
+      && ingress_all_report_w4.access.write
+      && ingress_all_report_w4.access.table_id == TABLE_OPEN_ORDER && kill_any);
   cover_walker_visit_with_order :
   cover property (window_start && ingress_all_report_w4.kind == EVENT_VISIT
       && ingress_all_order_w4.kind == EVENT_ORDER);

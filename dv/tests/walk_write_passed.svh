@@ -1,82 +1,267 @@
-localparam int unsigned PASSED_ACCOUNT = 4;
-localparam int unsigned PASSED_EMPTY_ACCOUNT = 3;  // holds no order
-localparam int unsigned PASSED_SET = 1;
+localparam int unsigned PASSED_OTHER_ACCOUNT = 5;  // never killed
+localparam int unsigned PASSED_OTHER_SET = 5;
+localparam int unsigned PASSED_IDLE_WINDOWS = 64;  // idle windows from the WRITE's slot on
+localparam int unsigned PASSED_FALL_SLACK = 20;  // cycles from the last visit's slot
 
-// An entry written back with both cancel flags clear right after the gate cancel of the next set
-// has left is behind the walker for the rest of the lap. It keeps its flags clear until the next
-// kill, whose walk marks it.
-task automatic test_walk_write_passed();
-  logic [63:0] next_id = 64'd95000;
+typedef struct {
+  string name;
+  int unsigned account;
+  int unsigned subject_set;
+  int unsigned filler_sets[$];
+  int unsigned hold_set;  // highest filler set, whose gate cancel holds the walk
+  bit visit_in_flight;  // a visit of the subject's set takes a slot just before the WRITE's
+  int unsigned subject_cancels;
+  int unsigned cancels;
+  int unsigned wraps;
+} passed_round_t;
+
+function automatic passed_round_t passed_plan(
+    string name, int unsigned account, int unsigned subject_set, int unsigned filler_sets[$],
+    bit visit_in_flight, int unsigned subject_cancels, int unsigned cancels, int unsigned wraps);
+  passed_round_t round;
+  round.name = name;
+  round.account = account;
+  round.subject_set = subject_set;
+  round.filler_sets = filler_sets;
+  round.hold_set = filler_sets[$];
+  round.visit_in_flight = visit_in_flight;
+  round.subject_cancels = subject_cancels;
+  round.cancels = cancels;
+  round.wraps = wraps;
+  return round;
+endfunction
+
+// Writes the row with the report feed holding every window before the command's slot, and leaves
+// every window from the slot on idle, so the walk after the slot meets no traffic. The slot is the
+// second window after the command, and `slot_end` is its last cycle.
+task automatic passed_write(string name, output longint unsigned slot_end);
+  longint unsigned accepted;
+  longint unsigned first;
+  logic [1:0] resp;
+  fork
+    table_command(COMMAND_WRITE, resp);
+    begin
+      access_watch_accept(accepted);
+      first = accepted + 1;
+      while (phase_of(first) != 0) first++;
+      for (int unsigned index = 1; index <= PASSED_IDLE_WINDOWS; index++)
+      walk_idle_window[walk_window_of(first)+index] = 1'b1;
+    end
+  join
+  if (resp !== RESP_OKAY) tb_error($sformatf("%s: WRITE refused", name));
+  slot_end = first + 2 * PHASES - 1;
+  wait_cycles(2 * PHASES);
+  if (model.command_slots.size() == 0 || model.command_slots[$] != first + PHASES)
+    tb_error($sformatf("%s: WRITE did not take the window from %0d", name, first + PHASES));
+endtask
+
+// A lap begun at the WRITE's slot visits every set in the windows after it. The walk ends only once
+// the last of these visits has returned, five windows after its slot, so STATUS.walking reads 1
+// through the fourth of those windows, and it reads 0 twenty cycles after that slot.
+task automatic passed_check_walk(string name, longint unsigned slot_end, int unsigned first_cancel,
+                                 rate_key_t subject);
+  longint unsigned low = slot_end + PHASES * (OPEN_SETS + 4);
+  longint unsigned bound = slot_end + PHASES * OPEN_SETS + PASSED_FALL_SLACK;
+  longint unsigned fell_by = 0;
+  longint unsigned subject_valid = 0;
+  rate_poll_walk();
+  foreach (rate_reads[index]) begin
+    if (!rate_reads[index].walking && rate_reads[index].answered <= low)
+      tb_error($sformatf(
+               "%s: STATUS.walking read 0 at %0d, before the lap from the WRITE's slot at %0d can end",
+               name,
+               rate_reads[index].answered,
+               slot_end
+               ));
+    if (rate_reads[index].walking && rate_reads[index].first >= bound)
+      tb_error($sformatf(
+               "%s: STATUS.walking read 1 by a read from %0d, past the slot %0d + 4 x %0d + 20",
+               name,
+               rate_reads[index].first,
+               slot_end,
+               OPEN_SETS
+               ));
+    if (!rate_reads[index].walking) fell_by = rate_reads[index].answered;
+  end
+  wait_cycles(2 * SKID_DEPTH);
+  for (int unsigned index = first_cancel; index < rate_cancel_valid.size(); index++)
+    if (rate_cancel_keys[index] == subject) subject_valid = rate_cancel_valid[index];
+  if (subject_valid > bound)
+    tb_error($sformatf(
+             "%s: last gate cancel of the written entry valid at %0d, past the bound %0d",
+             name,
+             subject_valid,
+             bound
+             ));
+  tb_note($sformatf(
+          "%s: walk fell by slot + %0d, bound slot + %0d%s",
+          name,
+          fell_by > slot_end ? fell_by - slot_end : 0,
+          bound - slot_end,
+          subject_valid > slot_end ? $sformatf(
+              ", written entry's cancel valid at slot + %0d", subject_valid - slot_end
+          ) : ""
+          ));
+endtask
+
+// The subject is an order of session 0 in its own set, written back with its flags as they were
+// before the kill, both clear. Fillers of the same account in lower sets let the walk be held one
+// set at a time.
+task automatic passed_round(passed_round_t round, ref logic [63:0] next_id);
   logic [63:0] id;
   int unsigned way;
-  int unsigned upper_sets[$];
   int unsigned from;
+  int unsigned first_cancel;
+  longint unsigned slot_end;
+  longint unsigned visit_window;
   image_t written;
   image_t image;
   order_entry_t entry;
   logic [1:0] resp;
 
-  start_gate();
-  start_of_day(8, 8, 4);
-
-  // OPEN ORDERS
-  id = exposure_id_in_set(0, PASSED_SET, next_id);
+  id = exposure_id_in_set(0, round.subject_set, next_id);
   next_id = id + 1;
-  void'(send_new(0, PASSED_ACCOUNT, 2, 1'b1, id, good_price(2), good_quantity(2, 1)));
-  for (int unsigned set = PASSED_SET + 1; set < OPEN_SETS; set++) upper_sets.push_back(set);
-  walker_open_in_sets(PASSED_ACCOUNT, upper_sets, next_id);
+  void'(send_new(0, round.account, 2, 1'b1, id, good_price(2), good_quantity(2, 1)));
+  walker_open_in_sets(round.account, round.filler_sets, next_id);
   wait_sources_idle();
   wait_cycles(60);
-  walk_find_way(TABLE_OPEN_ORDER, PASSED_SET, PASSED_ACCOUNT, id, way);
-  table_read(TABLE_OPEN_ORDER, PASSED_SET, written, resp, way);
+  walk_find_way(TABLE_OPEN_ORDER, round.subject_set, round.account, id, way);
+  table_read(TABLE_OPEN_ORDER, round.subject_set, written, resp, way);
   set_enable(1'b0);
   remark_feed_on = 1'b1;
-  remark_feed();
   wait_cycles(4 * PHASES);
 
-  // WALK UP TO THE NEXT SET, THEN THE WRITE
+  // KILL AND HOLD
   from = u_scoreboard.gate_cancel_sets.size();
-  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(PASSED_ACCOUNT));
+  first_cancel = rate_cancel_valid.size();
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(round.account));
   reg_write(REG_KILL_ACCOUNT, 32'd1);
   wait_cycles(8 * PHASES);
-  remark_until_set("walk", from, PASSED_SET + 1);
-  if (u_scoreboard.gate_cancel_sets[$] != PASSED_SET + 1)
+  remark_until_set(round.name, from, round.hold_set);
+  if (u_scoreboard.gate_cancel_sets[$] != round.hold_set)
     tb_error($sformatf(
-             "walk: the last gate cancel before the WRITE is of set %0d, not the next set %0d",
+             "%s: the last gate cancel before the WRITE is of set %0d, not %0d",
+             round.name,
              u_scoreboard.gate_cancel_sets[$],
-             PASSED_SET + 1
+             round.hold_set
              ));
-  if (remark_cancels(0, id) != 1)
-    tb_error($sformatf("walk: %0d gate cancels of the entry before the WRITE", remark_cancels(0, id)
-             ));
-  remark_write("WRITE right after the next set's gate cancel", PASSED_SET, way, written);
-  remark_expect_walking("walk");
-  remark_feed_on = 1'b0;
-  remark_end("walk", from, OPEN_SETS - PASSED_SET, 0);
-  if (remark_cancels(0, id) != 1)
-    tb_error($sformatf(
-             "walk: %0d gate cancels of the rewritten entry, expected 1", remark_cancels(0, id)));
-  table_read(TABLE_OPEN_ORDER, PASSED_SET, image, resp, way);
-  image &= (image_t'(1) << ORDER_ENTRY_WIDTH) - 1;
-  written &= (image_t'(1) << ORDER_ENTRY_WIDTH) - 1;
-  if (image !== written)
-    tb_error($sformatf("walk: entry read %0h after the walk, written %0h", image, written));
 
-  // NEXT KILL
-  from = u_scoreboard.gate_cancel_sets.size();
-  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(PASSED_EMPTY_ACCOUNT));
-  reg_write(REG_KILL_ACCOUNT, 32'd1);
-  remark_end("next kill", from, 1, 0);
-  if (remark_cancels(0, id) != 2)
+  // WRITE
+  // A visit in flight takes the window in which the command is accepted, so its round comes
+  // before the WRITE's and its result after.
+  table_address(TABLE_OPEN_ORDER, round.subject_set, way);
+  table_fill(written, ORDER_ENTRY_WIDTH);
+  if (round.visit_in_flight) begin
+    visit_window = walk_window_of(cycle) + 2;
+    walk_idle_window[visit_window] = 1'b1;
+    wait_until_cycle(walk_window_start(visit_window));
+  end
+  passed_write(round.name, slot_end);
+  if (round.visit_in_flight && walk_window_of(slot_end) <= visit_window + 1)
+    tb_error($sformatf("%s: WRITE's slot is not after the visit's window", round.name));
+  passed_check_walk(round.name, slot_end, first_cancel, {SESSION_FIELD_WIDTH'(0), id});
+  remark_feed_on = 1'b0;
+  walk_idle_window.delete();
+
+  // OUTCOME
+  if (gate_cancels_seen - from != round.cancels)
+    tb_error(
+        $sformatf(
+        "%s: %0d gate cancels, expected %0d", round.name, gate_cancels_seen - from, round.cancels));
+  walker_check_order(round.name, from, round.wraps);
+  if (remark_cancels(0, id) != round.subject_cancels)
     tb_error($sformatf(
-             "next kill: %0d gate cancels of the rewritten entry, expected 2", remark_cancels(0, id)
+             "%s: %0d gate cancels of the written entry, expected %0d",
+             round.name,
+             remark_cancels(
+                 0, id
+             ),
+             round.subject_cancels
              ));
-  table_read(TABLE_OPEN_ORDER, PASSED_SET, image, resp, way);
+  table_read(TABLE_OPEN_ORDER, round.subject_set, image, resp, way);
   entry = image[ORDER_ENTRY_WIDTH-1:0];
   if (!entry.valid || entry.client_order_id != id || !entry.cancel_requested ||
       !entry.cancel_pending)
-    tb_error($sformatf("next kill: rewritten entry not marked: %0h", image));
+    tb_error($sformatf("%s: written entry not marked after the walk: %0h", round.name, image));
+  reg_write(REG_KILL_ACCOUNT, 32'd0);
+endtask
 
+// A WRITE with the entry's scope not killed marks nothing. With another account killed it starts a
+// walk of one lap, and with no kill bit set it starts nothing.
+task automatic passed_other(string name, bit killed, logic [63:0] id, int unsigned way,
+                            image_t written);
+  int unsigned from;
+  int unsigned first_cancel;
+  longint unsigned slot_end;
+  logic [31:0] status;
+  from = u_scoreboard.gate_cancel_sets.size();
+  first_cancel = rate_cancel_valid.size();
+  remark_feed_on = 1'b1;
+  wait_cycles(4 * PHASES);
+  table_address(TABLE_OPEN_ORDER, PASSED_OTHER_SET, way);
+  table_fill(written, ORDER_ENTRY_WIDTH);
+  passed_write(name, slot_end);
+  if (killed) begin
+    passed_check_walk(name, slot_end, first_cancel, {SESSION_FIELD_WIDTH'(0), id});
+  end else begin
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_WALKING])
+      tb_error($sformatf("%s: a WRITE with no kill started a walk", name));
+    wait_cycles(PHASES * OPEN_SETS);
+    reg_read(REG_STATUS, status);
+    if (status[STATUS_WALKING])
+      tb_error($sformatf("%s: a WRITE with no kill started a walk", name));
+  end
+  remark_feed_on = 1'b0;
+  walk_idle_window.delete();
+  if (gate_cancels_seen != from)
+    tb_error($sformatf("%s: %0d gate cancels", name, gate_cancels_seen - from));
+endtask
+
+task automatic test_walk_write_passed();
+  logic [63:0] next_id = 64'd95000;
+  logic [63:0] other_id;
+  int unsigned other_way;
+  image_t other_image;
+  logic [1:0] resp;
+  passed_round_t rounds[3];
+
+  rounds[0] = passed_plan("WRITE before the visit of its set", 1, 3, '{0, 1, 2}, 1'b0, 1, 4, 0);
+  rounds[1] =
+      passed_plan("WRITE with the visit of its set in flight", 2, 3, '{0, 1, 2}, 1'b1, 2, 5, 0);
+  rounds[2] = passed_plan("WRITE after the walk has passed its set", 4, 1, '{2}, 1'b0, 2, 3, 1);
+
+  start_gate();
+  start_of_day(8, 8, 4);
+  rate_watch_egress();
+  remark_feed_on = 1'b0;
+  remark_feed();
+
+  other_id = exposure_id_in_set(0, PASSED_OTHER_SET, next_id);
+  next_id  = other_id + 1;
+  void'(send_new(0, PASSED_OTHER_ACCOUNT, 3, 1'b0, other_id, good_price(3), good_quantity(3, 1)));
+  wait_sources_idle();
+  wait_cycles(60);
+  walk_find_way(TABLE_OPEN_ORDER, PASSED_OTHER_SET, PASSED_OTHER_ACCOUNT, other_id, other_way);
+  table_read(TABLE_OPEN_ORDER, PASSED_OTHER_SET, other_image, resp, other_way);
+  set_enable(1'b0);
+
+  foreach (rounds[index]) begin
+    set_enable(1'b1);
+    passed_round(rounds[index], next_id);
+  end
+
+  // ENTRY OUTSIDE THE KILLED SCOPES
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(rounds[2].account));
+  reg_write(REG_KILL_ACCOUNT, 32'd1);
+  wait_status_clear(STATUS_WALKING);
+  passed_other("WRITE of an entry of an account not killed", 1'b1, other_id, other_way,
+               other_image);
+  reg_write(REG_KILL_ACCOUNT, 32'd0);
+  wait_cycles(4 * PHASES);
+  passed_other("WRITE with no kill bit set", 1'b0, other_id, other_way, other_image);
+
+  set_enable(1'b1);
   drain();
   final_checks();
 endtask

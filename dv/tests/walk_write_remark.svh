@@ -156,8 +156,7 @@ task automatic test_walk_write_remark();
     tb_error($sformatf("first walk: rewritten entry not marked again: %0h", image));
 
   // WRITE AFTER THE WALKER HAS PASSED THE ENTRY
-  // Gate cancels of one kill leave in ascending set order, so once one of a higher set has left,
-  // no visit of this walk comes back to the entry and its flags stay clear.
+  // The WRITE starts another lap, which comes back through set 0 to the entry and marks it again.
   reg_write(REG_KILL_ACCOUNT, 32'd0);
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'(REMARK_FIRST_ACCOUNT));
   reg_write(REG_KILL_ACCOUNT, 32'd0);
@@ -180,20 +179,19 @@ task automatic test_walk_write_remark();
   remark_write("WRITE clearing a passed mark", REMARK_SECOND_SET, second_way, second_image);
   remark_expect_walking("second walk");
   remark_feed_on = 1'b0;
-  remark_end("second walk", from, OPEN_SETS - REMARK_SECOND_SET, 0);
-  if (remark_cancels(0, second_id) != 1)
+  remark_end("second walk", from, OPEN_SETS - REMARK_SECOND_SET + 1, 1);
+  if (remark_cancels(0, second_id) != 2)
     tb_error($sformatf(
-             "second walk: %0d gate cancels of the rewritten entry, expected 1",
+             "second walk: %0d gate cancels of the rewritten entry, expected 2",
              remark_cancels(
                  0, second_id
              )
              ));
   table_read(TABLE_OPEN_ORDER, REMARK_SECOND_SET, image, resp, second_way);
-  image &= (image_t'(1) << ORDER_ENTRY_WIDTH) - 1;
-  second_image &= (image_t'(1) << ORDER_ENTRY_WIDTH) - 1;
-  if (image !== second_image)
-    tb_error($sformatf(
-             "second walk: entry read %0h after the walk, written %0h", image, second_image));
+  entry = image[ORDER_ENTRY_WIDTH-1:0];
+  if (!entry.valid || entry.client_order_id != second_id || !entry.cancel_requested ||
+      !entry.cancel_pending)
+    tb_error($sformatf("second walk: rewritten entry not marked again: %0h", image));
 
   drain();
   final_checks();

@@ -5,10 +5,8 @@ localparam int unsigned SETTLE_GAPS[SETTLE_ROUNDS] = '{1, 6};  // empty sets abo
 localparam int unsigned SETTLE_IDLE[SETTLE_ROUNDS] = '{0, 8};  // idle windows before the WRITE
 
 // Kills the round's account, waits for the entry's gate cancel, leaves the walker some idle windows
-// and writes the entry back with both cancel flags clear. The walk then runs to its end with no
-// new kill. Whether the gate marks the entry again is left to its walker timing, but the gate
-// cancels of the sets above show which way it went, so the walk must end with the model's mark
-// settled and the entry's flags exact.
+// and writes the entry back with both cancel flags clear. The WRITE starts another lap, so the walk
+// marks the entry again before it ends, with no new kill, whatever the walker had passed.
 task automatic settle_round(int unsigned round, ref logic [63:0] next_id);
   string name;
   logic [63:0] id;
@@ -54,30 +52,34 @@ task automatic settle_round(int unsigned round, ref logic [63:0] next_id);
   wait_cycles(PHASES * (SETTLE_IDLE[round] + 4));
   remark_write($sformatf("%s WRITE", name), set, way, written);
   remark_expect_walking(name);
-  passed = !model.mark_open(0, id);
+  passed = 1'b0;
   for (int unsigned index = from; index < u_scoreboard.gate_cancel_sets.size(); index++)
-    if (u_scoreboard.gate_cancel_sets[index] > set && !passed)
-      tb_error($sformatf("%s: a gate cancel of a higher set came first, but the mark is open", name));
+    if (u_scoreboard.gate_cancel_sets[index] > set) passed = 1'b1;
+  if (model.mark_open(0, id)) tb_error($sformatf("%s: the model left the mark open", name));
 
   // WALK TO ITS END
   remark_feed_on = 1'b0;
   wait_status_clear(STATUS_WALKING);
   wait_cycles(2 * SKID_DEPTH);
-  if (remark_cancels(0, id) < 1 || remark_cancels(0, id) > 2)
-    tb_error($sformatf("%s: %0d gate cancels of the rewritten entry", name, remark_cancels(0, id)));
+  if (remark_cancels(0, id) != 2)
+    tb_error($sformatf(
+             "%s: %0d gate cancels of the rewritten entry, expected 2", name, remark_cancels(0, id)
+             ));
   if (model.mark_open(0, id)) tb_error($sformatf("%s: the walk ended with the mark open", name));
   table_read(TABLE_OPEN_ORDER, set, image, resp, way);
   if (resp !== RESP_OKAY) tb_error($sformatf("%s: READ after the walk refused", name));
   entry = image[ORDER_ENTRY_WIDTH-1:0];
   void'(model.get_order(0, id, model_entry));
-  if (!model.state_read_matches(image) || entry.cancel_requested !== model_entry.cancel_requested ||
-      entry.cancel_pending !== model_entry.cancel_pending)
-    tb_error($sformatf("%s: entry read %0h after the walk, the model holds %0h", name, image,
-                       model_entry));
+  if (!model.state_read_matches(
+          image
+      ) || !entry.cancel_requested || !entry.cancel_pending || entry.cancel_requested !==
+          model_entry.cancel_requested || entry.cancel_pending !== model_entry.cancel_pending)
+    tb_error($sformatf(
+             "%s: entry read %0h after the walk, the model holds %0h", name, image, model_entry));
   tb_note($sformatf(
           "%s: %s at the WRITE, %0d gate cancels of the entry, %s after the walk",
           name,
-          passed ? string'("walker past the set") : string'("mark open"),
+          passed ? string'("walker past the set") : string'("walker at the set"),
           remark_cancels(
               0, id
           ),
