@@ -111,6 +111,7 @@ module erd_gate
   logic regs_ingress_access_valid;
   access_t regs_ingress_access;
   logic ingress_regs_access_taken;
+  logic ingress_kill_write_taken;
   logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q;
 
   // GATE CANCELS
@@ -216,6 +217,7 @@ module erd_gate
       .regs_ingress_access_valid (regs_ingress_access_valid),
       .regs_ingress_access       (regs_ingress_access),
       .ingress_regs_access_taken (ingress_regs_access_taken),
+      .ingress_kill_write_taken  (ingress_kill_write_taken),
       .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
       .kill_ingress_cancel_record(kill_ingress_cancel_record),
       .ingress_kill_cancel_ready (ingress_kill_cancel_ready),
@@ -453,6 +455,7 @@ module erd_gate
       .kill_ingress_visit_valid   (kill_ingress_visit_valid),
       .kill_ingress_visit         (kill_ingress_visit),
       .ingress_kill_visit_taken   (ingress_kill_visit_taken),
+      .ingress_kill_write_taken   (ingress_kill_write_taken),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5 (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5  (otable_kill_visit_mark_l5),

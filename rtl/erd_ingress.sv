@@ -46,6 +46,7 @@ module erd_ingress
     input  logic                         regs_ingress_access_valid,
     input  access_t                      regs_ingress_access,
     output logic                         ingress_regs_access_taken,
+    output logic                         ingress_kill_write_taken,
 
     // GATE CANCELS
     input  logic         kill_ingress_cancel_valid,
@@ -403,6 +404,8 @@ module erd_ingress
   assign ingress_regs_access_taken = report_slot_free && regs_ingress_access_valid;
   assign ingress_kill_visit_taken = report_slot_free && kill_ingress_visit_valid
       && !regs_ingress_access_valid;
+  assign ingress_kill_write_taken = ingress_regs_access_taken && regs_ingress_access.write
+      && regs_ingress_access.table_id == TABLE_OPEN_ORDER;
 
   always_comb begin
     report_fill_record               = LANE_IDLE;

@@ -16,6 +16,7 @@ module erd_kill_walker
     output logic                               kill_ingress_visit_valid,
     output visit_t                             kill_ingress_visit,
     input  logic                               ingress_kill_visit_taken,
+    input  logic                               ingress_kill_write_taken,
     output logic                               kill_otable_visit_generation_q,
     input  logic                               otable_kill_visit_valid_l5,
     input  logic                               otable_kill_visit_mark_l5,
@@ -113,9 +114,11 @@ module erd_kill_walker
   assign rewind = visit_result && flight_head.last && otable_kill_visit_left_l5 != '0;
 
   // WALK CONTROL
-  // A new kill or a rejected gate cancel starts a lap from the next set, or from set 0 when no walk
-  // runs. Every visit launched from this cycle on applies after the orders the kill did not reject.
-  assign restart = kill_walker_rise || (rewalk && kill_walker_any_q);
+  // A new kill, a rejected gate cancel or an open-order WRITE taking its report slot starts a lap
+  // from the next set, or from set 0 when no walk runs. Every visit launched from this cycle on
+  // applies after the orders the kill did not reject and after the WRITE.
+  assign restart = kill_walker_rise
+      || ((rewalk || ingress_kill_write_taken) && kill_walker_any_q);
   assign start = restart && !active_q;
   assign walk_done = active_q && next_q == lap_end_q && revisit_count_q == '0
       && flight_count == '0;

@@ -41,5 +41,7 @@ bind erd_rate_kill erd_rate_kill_chk u_erd_rate_kill_chk (
     .walker_credit_q           (u_kill_walker.credit_q),
     .walker_flight_q           (u_kill_walker.flight_count),
     .cancel_push_ready         (u_kill_walker.cancel_push_ready),
-    .cancel_fill_count         (u_kill_walker.cancel_fill_count)
+    .cancel_fill_count         (u_kill_walker.cancel_fill_count),
+    .access_taken              (erd_gate.ingress_regs_access_taken),
+    .access                    (erd_gate.regs_ingress_access)
 );

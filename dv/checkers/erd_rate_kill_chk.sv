@@ -60,7 +60,11 @@ module erd_rate_kill_chk
     input logic [CREDIT_WIDTH-1:0] walker_credit_q,
     input logic [CREDIT_WIDTH-1:0] walker_flight_q,
     input logic cancel_push_ready,
-    input logic [CREDIT_WIDTH-1:0] cancel_fill_count
+    input logic [CREDIT_WIDTH-1:0] cancel_fill_count,
+
+    // Taken from the gate, so the WRITE is seen apart from the walker's own input.
+    input logic access_taken,
+    input access_t access
 );
 
   localparam logic [CREDIT_WIDTH-1:0] CREDITS = CREDIT_WIDTH'(CANCEL_QUEUE_DEPTH);
@@ -90,6 +94,9 @@ module erd_rate_kill_chk
   logic fresh_launch_q;
   logic result_live;
   logic [TAIL_WIDTH-1:0] since_launch_q;
+  logic open_write_taken;
+  logic kill_any_q;
+  logic [POINTER_WIDTH-1:0] rearm_lap_end;
 
   assign window_end = phase_one_hot_q[PHASES-1];
   assign visit_result = phase_one_hot_q[1] && otable_kill_visit_valid_l5;
@@ -104,6 +111,14 @@ module erd_rate_kill_chk
   assign write_global_clear = regs_kill_write_valid && regs_kill_write_level == KILL_GLOBAL
       && !regs_kill_write_value;
   assign result_step = result_set - last_result_set_q;
+  assign open_write_taken = access_taken && access.write && access.table_id == TABLE_OPEN_ORDER;
+
+  // A lap that a WRITE starts ends one wrap past the set the walker takes next, or past set 0
+  // when no walk runs.
+  always_comb begin
+    rearm_lap_end = {1'b1, OPEN_SET_WIDTH'(0)};
+    if (walker_active_q) rearm_lap_end = walker_next_q ^ {1'b1, OPEN_SET_WIDTH'(0)};
+  end
 
   // VISITED SETS
   // Results come back in launch order, so the set of a result is the one taken VISIT_LATENCY
@@ -137,6 +152,7 @@ module erd_rate_kill_chk
       last_result_set_q  <= '0;
       since_launch_q     <= '0;
       result_seen_q      <= 1'b0;
+      kill_any_q         <= 1'b0;
       fresh_result_q     <= 1'b0;
       fresh_launch_q     <= 1'b0;
     end else begin
@@ -144,6 +160,7 @@ module erd_rate_kill_chk
       if (window_end) sampled_session_w2 <= sampled_session_w1;
       if (result_live) last_result_set_q <= result_set;
       result_seen_q <= result_seen_q || result_live;
+      kill_any_q <= kill_all_global_q || kill_all_session_q != '0 || kill_all_account_q != '0;
       fresh_result_q <= walker_start || (fresh_result_q && !result_live);
       fresh_launch_q <= walker_start || (fresh_launch_q && !ingress_kill_visit_taken);
       if (ingress_kill_visit_taken || walker_restart) since_launch_q <= '0;
@@ -297,6 +314,21 @@ module erd_rate_kill_chk
   assert property (@(posedge clk) disable iff (!rst_n) visit_mark |-> open_set_hash(
       otable_kill_visit_entry_l5.session, otable_kill_visit_entry_l5.client_order_id
   ) == result_set);
+
+  // OPEN-ORDER WRITES
+  // A WRITE takes the slot in place of a visit, so the walker launches nothing in its cycle.
+  write_rearm_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_write_taken && kill_any_q |-> walker_restart && !ingress_kill_visit_taken);
+  write_lap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_write_taken && kill_any_q |=> walker_active_q && kill_regs_walking_q
+      && walker_lap_end_q == $past(
+      rearm_lap_end
+  ));
+  write_no_kill_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_write_taken && !kill_any_q && !kill_walker_rise |-> !walker_restart);
 
   // WALKING STATUS
   // Walking holds until the walk has ended, every visit has returned and the last gate cancel has
