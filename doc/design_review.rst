@@ -23,6 +23,11 @@ set only when a visit leaves markable entries there, dropping the visits launche
 plan was reviewed the same way, and rows WK1 to WK9 hold the findings. WK9 is a fault in the earlier
 resolve stage that came up while the plan was written.
 
+To close WK1, an accepted WRITE of the open-order table now rearms the walker while any kill bit is
+set, as a cancel reject does. The plan took the rearm when the WRITE applies in the loop. It was
+reviewed the same way, and rows WR1 to WR4 hold the findings. After WR1 the rearm is taken in the cycle
+in which the WRITE takes its report slot.
+
 .. list-table:: Findings
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -238,9 +243,9 @@ resolve stage that came up while the plan was written.
      - An entry of a killed scope whose flags a WRITE clears after the last visit of its set in the
        lap is never marked, because a WRITE does not restart the lap.
      - medium
-     - None in the design. WRITE needs the gate disabled and is a repair path. The specification now
-       says that a WRITE does not rearm the walker and that the entry waits for the next kill or
-       rearm once a gate cancel of a higher set of the lap has left.
+     - None in the design at first. WRITE needs the gate disabled and is a repair path, and the
+       specification said that a WRITE does not rearm the walker. A WRITE of the open-order table
+       now rearms the walker while any kill bit is set (rows WR1 to WR4).
      - top tests walk_write_remark and walk_write_passed (a write-back after the walker has passed
        the set gets no second gate cancel from that walk, and one from the next kill)
    * - WK2
@@ -303,3 +308,43 @@ resolve stage that came up while the plan was written.
        its count of entries left brings the walker back to the set in the same lap.
      - unit test order_table (the case itself); top test walker_order (sets with two or more entries
        of killed scopes)
+   * - WR1
+     - The plan took the rearm when the WRITE applies, at its L5 result 18 cycles after its slot, but
+       gave the walk-end bound from the WRITE's slot. With a kill set long before, no traffic and 16
+       sets, a WRITE in the slot of window k (last cycle E) started a walk whose first visit went in
+       window k + 5, and STATUS.walking fell by E + 100, where ts + 4V + 20 with ts = E gives E + 84.
+       With a walk running, the visits of windows k + 1 to k + 4 saw the written row but did not
+       count for the new lap.
+     - medium
+     - The rearm is taken in the cycle in which the WRITE takes its report slot, as for a new kill.
+       No visit goes in that cycle, and every later visit follows the WRITE in the report lane. The
+       lap begins with the set the walker takes next then, and ts + 4V + 20 holds with ts = E.
+     - assertions write_rearm_a, write_lap_a and write_no_kill_a of the walker checker in every
+       top-level test; top test walk_write_passed
+   * - WR2
+     - A WRITE took the slot right after a walk's last visits. With the rearm at L5, the walk ended
+       and STATUS.walking read 0 for two cycles while the WRITE's entry was still unmarked, and the
+       plan did not say where a rearm of an ended walk starts or when STATUS.walking rises for it.
+       A cancel reject after the end of a walk left the same questions open.
+     - medium
+     - With the WR1 fix the rearm comes while that walk still runs. The specification now says that
+       a rearm while no walk runs starts a walk at set 0, that STATUS.walking is 1 from the cycle
+       after any rearm, so before a rearming WRITE's response, and in which cycle a cancel reject
+       rearms.
+     - assertion write_lap_a (the lap end of a walk started by a WRITE); top test walk_write_passed
+   * - WR3
+     - One account kill, a walk from idle, an entry in set 3 marked, then written back with both
+       flags clear while the walker is at set 7. Gate cancels leave for sets 3, 10 and 3, against the
+       ascending order promised for one kill with no cancel reject.
+     - low
+     - The order is promised only for a walk with no rearm, and every rearm, a WRITE included, can
+       add one return through set 0.
+     - top test walk_write_passed
+   * - WR4
+     - Session 1 and account 7 killed, an entry of session 1 and account 3 written back with both
+       flags clear, then the session kill cleared. The account kill keeps the walk going, and the
+       visit of the entry's set marks nothing, where the plan said every such entry is marked.
+     - low
+     - The specification names the entries that are marked: those whose scope is still killed when a
+       visit of their set samples the kill bits.
+     - top tests random_mix and random_full (kills cleared during walks)

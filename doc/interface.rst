@@ -655,23 +655,42 @@ when it has launched a visit to every set of the lap, every visit has returned a
 entries to revisit. A kill during a walk extends the walk, so no open order of a killed scope is
 missed.
 
+Two events rearm the walker while any kill bit is set: an exchange reject of a cancel and an accepted
+WRITE of the open-order table. A rearm starts another lap in the same way as a new kill, with the set
+that the walker takes next in the cycle of the rearm, or starts a walk at set 0 when no walk runs. The
+walk then ends one full lap after the newest kill or rearm.
+
+- A cancel reject rearms in the cycle in which its result reaches the walker, 18 cycles after the last
+  cycle of the window in which the report arrived.
+- A WRITE rearms in the cycle in which it takes its report slot, the last cycle of that window. No
+  visit is launched in that cycle, and every visit launched later applies after the WRITE and sees the
+  written row. Every accepted WRITE of the open-order table rearms, whatever row it writes, and a
+  refused command never does. The kill bits cannot be cleared while the command waits, because the
+  AXI4-Lite port takes one write at a time, and a kill from ``kill_pin`` starts a lap of its own.
+
 A walk that starts while no walk runs begins at set 0 and takes the sets in ascending order, wrapping
 from the last set to set 0 when it is extended. Gate cancels leave in the order of the visits that
 marked their entries, and the visits that are not dropped go through the sets in ascending order,
-staying on a set until it has nothing left to mark. For one kill with no cancel reject during the
-walk, the gate cancels therefore leave in ascending order of the set index of their (session, client
-order id), and those of one set leave in ascending way order unless a client cancel takes an entry as
-described above. Each later kill or cancel reject that rearms the walk can add one return through set
-0.
+staying on a set until it has nothing left to mark. For one kill with no rearm during the walk, the
+gate cancels therefore leave in ascending order of the set index of their (session, client order id),
+and those of one set leave in ascending way order unless a client cancel takes an entry as described
+above. Each later kill or rearm can add one return through set 0.
 
 The walker makes no visit before init is done, so the visits of a walk started by a kill during init
 begin in the first idle report slot after init. A state-table command takes an idle report slot
-ahead of a visit. A WRITE of an open-order entry during a walk replaces its flags too. A WRITE that
-clears both cancel requested and cancel pending on an entry of a killed scope therefore lets a later
-visit of the same walk mark the entry again and send a second gate cancel for it. A WRITE does not
-rearm the walker, so the entry is marked only if a visit of the running walk reaches its set after
-the WRITE, and no visit does once a gate cancel of a higher set of the same lap has left. Otherwise it
-waits for the next kill or rearming cancel reject.
+ahead of a visit. A WRITE of an open-order entry replaces its flags too. After a WRITE that rearms the
+walker, every valid entry with both cancel flags 0 whose scope is still killed when a visit of its set
+samples the kill bits (below) is marked before the walk ends, and gets exactly one gate cancel from
+the visits that apply after the WRITE, unless a later event closes the entry or sets one of its
+cancel flags first. For an entry whose flags the WRITE clears, note that:
+
+- a visit launched before the WRITE's slot applies before the WRITE, so when it has marked the entry,
+  the entry gets a second gate cancel for the same client order id,
+- a visit launched after the slot in the lap that was running may mark the entry, and the new lap
+  then finds it marked.
+
+A WRITE of an entry whose scope is not killed starts a lap that marks nothing for that entry, and a
+WRITE while no kill bit is set starts nothing.
 
 A visit taken in cycle E (the last cycle of its window) takes the kill bits of cycle E + 10 for the
 ways it reads and those of cycle E + 12 for ways written in the round before its own. A kill bit that
@@ -685,10 +704,11 @@ cancel leaves the queue for the egress skid buffer. No gate cancel is lost with 
 four visits are in flight when the walker launches the next, so it waits for a credit only while four
 or more gate cancels wait in its queue.
 
-STATUS.walking is 1 from the cycle after a new kill until the walk has ended and every gate cancel
-it queued has been taken into the egress skid buffer. Gate cancels enter egress through the skid
-buffer, so with egress stalled the bit stays 1 while a cancel of the walk still waits for room there.
-With egress ready, STATUS.walking is 0 from the later of these two cycles at the latest:
+STATUS.walking is 1 from the cycle after a new kill or rearm until the walk has ended and every gate
+cancel it queued has been taken into the egress skid buffer, so a rearming WRITE sets it before the
+command's write response. Gate cancels enter egress through the skid buffer, so with egress stalled
+the bit stays 1 while a cancel of the walk still waits for room there. With egress ready,
+STATUS.walking is 0 from the later of these two cycles at the latest:
 
 - 20 cycles after the cycle in which the walk's last visit took its slot (the last cycle of its
   window),
@@ -698,8 +718,13 @@ When no order, report or table command arrives from the kill until STATUS.walkin
 ready, take a walk started from idle by a kill bit that goes to 1 at the end of cycle tr (tr = tw + 1
 for a kill written in cycle tw), and let ts be the later of tr and the last cycle of init. The walk
 launches a visit in every window that ends after ts, and STATUS.walking reads 0 from cycle
-ts + 4V + 20 at the latest, where V is the number of visits: one per set plus the extra visits above. A walk over a table with nothing to mark takes 16,384 visits at full size, about
-154 us at 425 MHz.
+ts + 4V + 20 at the latest, where V is the number of visits: one per set plus the extra visits above.
+A walk over a table with nothing to mark takes 16,384 visits at full size, about 154 us at 425 MHz.
+
+The same bound holds from a rearming WRITE, with a walk running or not, when nothing else arrives from
+the WRITE's slot until STATUS.walking falls and egress is ready. Then ts is the cycle in which the WRITE
+takes its slot, and V counts every visit launched after ts, including those of a rewind by a visit
+launched before ts.
 
 Configuration registers
 -----------------------
@@ -1109,4 +1134,7 @@ Where requests meet
   relative to events of the same and the previous window is free.
 - A kill and the walker: see Kill. A kill bit cleared during a walk stops further marks for that
   scope; entries already marked keep their flags.
+- A WRITE of the open-order table and the walker: while any kill bit is set, the WRITE starts another
+  lap in the cycle in which it takes its report slot, and every visit of that lap sees the written row
+  (see Kill).
 - A configuration WRITE during traffic is refused, so it never meets an order.
