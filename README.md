@@ -151,15 +151,13 @@ the gate-level test are described in [doc/timing.rst](doc/timing.rst).
   netlist at the layout size needs an estimated 13 GB, which the machine could not spare beside
   the layout, and Icarus does not accept the reference model. The reset check from X in Icarus
   passes (make gls, reset part).
-- A table WRITE that clears both cancel flags of an entry of a killed scope after the walk has
-  passed the entry's set does not start another lap, so that entry gets no gate cancel until the
-  next kill or rearming cancel reject. The specification states this, and walk_write_passed checks
-  it. Treating such a WRITE like a cancel reject, which rearms the walker, would close the gap.
-- The reference model still allows, without requiring, a second gate cancel for an entry written
-  back with both cancel flags clear during a walk when the gate shows nothing that settles it: no
-  higher set has a mark left in the lap, the entry's first cancel had not left egress before the
-  WRITE, or a kill arrives while the WRITE waits for its slot. walk_write_remark and
-  walk_write_settle check the exact outcome of their cases.
+- The reference model allows, without requiring, a second gate cancel for an entry written back
+  with both cancel flags clear while a gate cancel of it is still due and not yet seen on egress,
+  because the visit that marked it may apply before or after the WRITE, and likewise for a kill from
+  the pin while the WRITE waits for its slot. walk_write_passed checks the exact outcome of the
+  WRITE before, during and after the visit of its entry's set. A WRITE that is refused after the
+  model took it still grants the model's walk its lap, which allows one more return through set 0
+  in the gate cancel order check.
 - The key ownership proofs of the open-order and position tables (make formal) are bounded at 19
   cycles from reset, with small key and value ranges and register WRITEs of invalid rows only. The
   concurrent checker of the same property runs in every top-level test. There is no proof of the
