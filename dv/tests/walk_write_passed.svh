@@ -31,9 +31,9 @@ function automatic passed_round_t passed_plan(
   return round;
 endfunction
 
-// Writes the row with the report feed holding every window before the command's slot, and leaves
-// every window from the slot on idle, so the walk after the slot meets no traffic. The slot is the
-// second window after the command, and `slot_end` is its last cycle.
+// Issues the WRITE set up in the table registers. The report feed holds every window before the
+// command's slot, and every window from the slot on is left idle, so the walk after the slot meets
+// no traffic. The slot is the second window after the command, and `slot_end` is its last cycle.
 task automatic passed_write(string name, output longint unsigned slot_end);
   longint unsigned accepted;
   longint unsigned first;
