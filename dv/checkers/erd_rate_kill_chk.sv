@@ -62,9 +62,12 @@ module erd_rate_kill_chk
     input logic cancel_push_ready,
     input logic [CREDIT_WIDTH-1:0] cancel_fill_count,
 
-    // Taken from the gate, so the WRITE is seen apart from the walker's own input.
+    // Taken from the gate, so the WRITE is seen apart from the walker's own input. Only the command
+    // and the table id of the access are checked.
     input logic access_taken,
+    // verilator lint_off UNUSEDSIGNAL
     input access_t access
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam logic [CREDIT_WIDTH-1:0] CREDITS = CREDIT_WIDTH'(CANCEL_QUEUE_DEPTH);
