@@ -319,8 +319,9 @@ in which the WRITE takes its report slot.
      - The rearm is taken in the cycle in which the WRITE takes its report slot, as for a new kill.
        No visit goes in that cycle, and every later visit follows the WRITE in the report lane. The
        lap begins with the set the walker takes next then, and ts + 4V + 20 holds with ts = E.
-     - assertions write_rearm_a, write_lap_a and write_no_kill_a of the walker checker in every
-       top-level test; top test walk_write_passed
+     - top test walk_write_passed (a WRITE before, during and after the visit of its set, with
+       STATUS.walking read against the slot's last cycle + 4V + 20); assertions write_rearm_a,
+       write_lap_a and write_no_kill_a of the walker checker in every top-level test
    * - WR2
      - A WRITE took the slot right after a walk's last visits. With the rearm at L5, the walk ended
        and STATUS.walking read 0 for two cycles while the WRITE's entry was still unmarked, and the
@@ -331,7 +332,8 @@ in which the WRITE takes its report slot.
        a rearm while no walk runs starts a walk at set 0, that STATUS.walking is 1 from the cycle
        after any rearm, so before a rearming WRITE's response, and in which cycle a cancel reject
        rearms.
-     - assertion write_lap_a (the lap end of a walk started by a WRITE); top test walk_write_passed
+     - top test walk_write_passed (a WRITE with another account killed and no walk running starts a
+       walk of one lap, and one with no kill bit set starts none); assertion write_lap_a
    * - WR3
      - One account kill, a walk from idle, an entry in set 3 marked, then written back with both
        flags clear while the walker is at set 7. Gate cancels leave for sets 3, 10 and 3, against the
@@ -339,7 +341,7 @@ in which the WRITE takes its report slot.
      - low
      - The order is promised only for a walk with no rearm, and every rearm, a WRITE included, can
        add one return through set 0.
-     - top test walk_write_passed
+     - top test walk_write_passed (gate cancel order with one return through set 0)
    * - WR4
      - Session 1 and account 7 killed, an entry of session 1 and account 3 written back with both
        flags clear, then the session kill cleared. The account kill keeps the walk going, and the
@@ -347,4 +349,5 @@ in which the WRITE takes its report slot.
      - low
      - The specification names the entries that are marked: those whose scope is still killed when a
        visit of their set samples the kill bits.
-     - top tests random_mix and random_full (kills cleared during walks)
+     - no test yet (random_mix and random_full clear kill bits during walks but write no open-order
+       row)
