@@ -7,6 +7,7 @@ dv/checkers/erd_fifo_chk.sv
 dv/checkers/erd_phase_chk.sv
 dv/checkers/erd_phase_ring_chk.sv
 dv/checkers/erd_fwd_history_formal_chk.sv
+dv/checkers/erd_kill_walker_formal_chk.sv
 dv/checkers/erd_ingress_chk.sv
 dv/checkers/erd_order_table_chk.sv
 dv/checkers/erd_rate_kill_chk.sv

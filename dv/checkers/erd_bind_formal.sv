@@ -127,3 +127,23 @@ bind erd_exposure erd_table_keys_formal_chk #(
     .bank_address   (u_position_table.u_banks.bank_address),
     .bank_write_row (u_position_table.u_banks.bank_write_row)
 );
+
+bind erd_gate erd_kill_walker_formal_chk u_erd_kill_walker_formal_chk (
+    .clk                           (clk),
+    .rst_n                         (gate_rst_n),
+    .phase_one_hot_q               (u_rate_kill.u_kill_walker.phase_one_hot_q),
+    .kill_walker_rise              (u_rate_kill.kill_walker_rise),
+    .kill_walker_any_q             (u_rate_kill.kill_walker_any_q),
+    .report_slot_free              (u_ingress.report_slot_free),
+    .regs_ingress_access_valid     (regs_ingress_access_valid),
+    .otable_write_taken            (ingress_kill_write_taken),
+    .kill_ingress_visit            (kill_ingress_visit),
+    .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
+    .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
+    .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
+    .otable_kill_visit_left_l5     (otable_kill_visit_left_l5),
+    .otable_kill_rewalk_l5         (otable_kill_rewalk_l5),
+    .kill_ingress_cancel_valid     (kill_ingress_cancel_valid),
+    .ingress_kill_cancel_ready     (ingress_kill_cancel_ready),
+    .kill_regs_walking_q           (kill_regs_walking_q)
+);

@@ -19,7 +19,6 @@ module erd_kill_walker_prop
 
   // A set costs one visit, and one whose first visit finds k >= 2 markable entries k + 3 more.
   localparam int BUDGET_WIDTH = $clog2(OPEN_SETS * (WAYS + 4) + 1);
-  localparam int DUE_WIDTH = BUDGET_WIDTH + 3;
   localparam int WALK_TAIL = 20;
   localparam int TAIL_WIDTH = $clog2(WALK_TAIL + 1);
   localparam int RESULT_WINDOWS = 5;
