@@ -12,7 +12,8 @@ Three units are proved for ownership and progress. The open-order table (``erd_o
 the position table inside ``erd_exposure`` must hold every key in at most one valid way of its set,
 whatever events meet on it in one round. The register block (``erd_regs``) must answer a
 state-table command within its bound of 16 windows, and its AXI4-Lite front end
-(``erd_axil_slave``) must give one response per request, in order.
+(``erd_axil_slave``) must give one response per request, in order. The cancel-all walker
+(``erd_kill_walker``) must end a walk that no new kill or rearm extends within its stated bound.
 
 Each block has a harness ``dv/formal/erd_<block>_prop.sv`` that instantiates it, states the
 environment as assumptions and the properties as immediate assertions, and a
@@ -140,12 +141,93 @@ master takes the response, with the answered code and data, and that no ready is
 in its first cycle after. One request per channel in flight makes these responses in order. The
 proof is unbounded (abc pdr).
 
+Walk end
+--------
+
+The ``erd_kill_walker`` harness holds the walker alone. The order table, ingress and egress are
+replaced by assumptions that follow the specification's section Kill:
+
+* After init (a free, sticky open flag), ingress takes the offered visit at every window end whose
+  report slot is free (a free input). An open-order WRITE takes a slot that is then not free.
+* The result of a visit taken at the end of window V comes back at phase 1 of window V + 5. A visit
+  launched before a rewind (its generation differs from the walker's) is dropped, so it marks nothing
+  and leaves 0.
+* The harness keeps the count of markable entries of every set. At the start of a walk the counts
+  are free (0 to 4, any table). A live visit to a set that holds m entries may mark only if m > 0,
+  and leaves at most m - 1 when m > 0 (it marks one, or a client cancel of its own round took it),
+  else 0. The count then becomes what the visit left. No other event raises a count, because the
+  only events that make an entry markable again (a new kill, a cancel reject and a WRITE) are
+  excluded below, and reports and client cancels may lower it freely through the results.
+* No kill bit rises, no cancel reject arrives and no open-order WRITE rearms the walker while
+  STATUS.walking is 1, so every walk starts from idle at set 0.
+* A gate cancel leaves the queue in its first valid cycle (egress ready, no client record in the
+  way).
+
+From the counts at the start the harness takes the budget of the walk,
+
+    B = sum over the sets of (1 if k < 2, else k + 4),
+
+that is one visit per set and k + 3 more for a set whose first visit finds k >= 2 markable entries,
+the specification's V. It counts the windows with a free slot after the start, and
+``walk_windows_a`` says that STATUS.walking reads 0 from 20 cycles after the end of the B-th of
+them. With report traffic free this is the bound in windows with idle report slots. When every
+window after ts has an idle slot, the B-th ends by ts + 4B, which gives the specification's form
+ts + 4V + 20. That form is not asserted separately.
+
+The proof is unbounded, by k-induction at a depth of 8 with yices. In ``make formal`` it took
+215 s of wall time and 112 s of processor time (basecase and induction run side by side). Run alone
+on one core (``taskset -c 7``) while the host carried a load of about 40, it took 786 s of wall time
+and 240 s of processor time, so on a loaded host a single core does not keep it under the mutant
+runner's limit of 600 s. A depth of 6 was slower than 8, and a depth of 24 did not finish. The proof
+closes only with induction invariants (named ``*_i``) that describe the walk's state:
+
+* the harness phase equals the walker's and is one-hot, a running walk is tracked, its lap ends at
+  pointer 16, and an idle walker has reached the lap end with nothing in flight,
+* credits plus visits in flight plus queued gate cancels make eight, the flight queue holds the
+  harness's visits in launch order with their pointer and last flag, and a queued gate cancel
+  leaves in the cycle after it is queued,
+* dropped visits are older than live ones, live revisits come before live first visits and only the
+  youngest is the last, and live first visits go up one set at a time to the set below the next
+  set,
+* while revisits are pending or out, the revisited set is below the next set and holds no more
+  markable entries than the revisits still to come,
+* the windows left are at least the work left: the budget of every set from the oldest live first
+  visit that can still rewind on (or from the next set), the pending revisits, and for that visit
+  the entries it can leave plus the windows until its result,
+* once the windows are used up, every visit still out was launched before the last of them.
+
+The work left reads the budget of the sets from each set on out of a table stored at the start,
+instead of summing it again. When it summed the budget a second time, the solver took over a minute
+for each of the first cycles of the base case. The invariants name walker internals (the pointers,
+the revisit count and the flight queue's entries), so they have to follow any rename in the RTL.
+
+The harness uses the test build (``ERD_SIZE_SMALL``), which has the walker's smallest legal size.
+The walker needs at least eight sets, and the formal build's two sets do not elaborate it. At 16
+sets of four ways with eight credits, visits collide in every way the design allows: up to four
+dropped visits behind a rewind, up to three revisits of one set, a rewind at the last set of the
+lap, and launches held back by a rewind result near the lap end.
+
+The checker ``erd_kill_walker_formal_chk`` (bound to ``erd_gate`` from
+``dv/checkers/erd_bind_formal.sv``) checks the same bound in simulation. It takes k of a set from
+its first live visit (what it left, plus one when it marked or left any), which gives the same or a
+smaller budget, records the last cycle of every window with a slot free for a visit, and asserts
+when STATUS.walking falls that it fell no later than 20 cycles after the B-th. A walk is checked
+only when it started from idle and saw no new kill, no cancel reject, no open-order WRITE (from
+eight windows before its start) and no gate cancel held back by egress. The checker also asserts
+the count assumption on every later live visit of a set in a checked walk (``live_mark_a``,
+``live_left_a``). The result timing and the quiet dropped visits are already asserted in
+``erd_rate_kill_chk`` (``visit_returns_a``, ``dropped_quiet_a``).
+
 Sizes and results
 -----------------
 
-The times are wall times from one ``make formal`` run on a shared 8-core host. The whole target
-took 3 min 17 s. An earlier run on the same host, while it was short of memory, took 32 min and
-timed out on ``erd_egress_skid_merge``.
+The times are wall times from one ``make formal`` run on a shared 8-core host (under
+``taskset -c 2-7``). The whole target took 3 min 17 s before the walker proof was added. The run
+with it took 12 min 52 s, while the host carried a load of about 18, so every proof took two to five
+times as long as before (``erd_egress_skid_client`` 93 s, ``erd_exposure`` 110 s,
+``erd_order_table`` 160 s). The times in the table are from the earlier run except for
+``erd_kill_walker``, whose time is from the loaded one. An earlier run on the same host, while it
+was short of memory, took 32 min and timed out on ``erd_egress_skid_merge``.
 
 =========================  ==============================================  ===================  ================================  ======
 proof                      size                                            engine               result                            time
@@ -162,6 +244,7 @@ erd_regs                   formal build, full register map                 abc p
 erd_order_table            formal build (2 sets of 4 ways), small values   abc bmc3             bounded, depth 19                 65 s
 erd_exposure               formal build (2 position sets of 4 ways),       abc bmc3             bounded, depth 19                 44 s
                            small values
+erd_kill_walker            test build (16 sets of 4 ways), 8 credits       smtbmc yices         proved by k-induction, depth 8    215 s
 =========================  ==============================================  ===================  ================================  ======
 
 The history is proved at the depth the design uses, four entries, with both push ports and both
@@ -192,6 +275,12 @@ erd_order_table      a register WRITE writes a row with the valid bit clear, and
 erd_exposure         as for erd_order_table, with the position set full flag as the loop flag
 erd_exposure         the report's result is the same for both outcomes of the order unless the order
                      goes first on the same open order, and a shared entry has one key and place
+erd_kill_walker      a visit is taken at a window end with a free slot after init, and its result
+                     comes back five windows later, quiet when dropped
+erd_kill_walker      a live visit to a set with m markable entries marks only if m > 0 and leaves at
+                     most m - 1 (0 when m = 0), and only live visits change the counts
+erd_kill_walker      no new kill, cancel reject or open-order WRITE rearm while STATUS.walking is 1
+erd_kill_walker      a gate cancel leaves the queue in its first valid cycle
 ===================  ==================================================================================
 
 We also ran the wheel proof with the decide window widened to 1 and to 31 cycles. Both fail
@@ -268,6 +357,16 @@ stall_valid_a               a refused beat stays valid and unchanged (also stall
                             stall_last_a and stall_user_a, ``stall_hold_a`` in SVA)
 ==========================  ==========================================================================
 
+``erd_kill_walker`` (SVA in ``erd_kill_walker_formal_chk``):
+
+=================  ================================================================================
+property           meaning
+=================  ================================================================================
+walk_windows_a     STATUS.walking reads 0 from 20 cycles after the B-th window with a free slot after
+                   the start of a walk with no rearm (``walk_windows_a`` in SVA, checked when
+                   STATUS.walking falls)
+=================  ================================================================================
+
 Checks of the harnesses
 -----------------------
 
@@ -281,6 +380,12 @@ second cancel beat that repeats the record and a cancel sequence that steps on e
 one failed a proof. A merge that always prefers a held cancel at a record boundary still passes,
 because a new cancel cannot be taken in the cycle its predecessor ends, so the client record
 always gets in first. The bounds above allow that choice.
+
+For the walker proof we applied three faults to copies of the walker: one revisit more than the
+result left, a rewind that resumes at the rewound set instead of the set after it, and STATUS.walking
+held one cycle longer. The first two break the induction invariants (``work_i``,
+``revisit_next_i``), and the third fails ``walk_windows_a`` itself, so the tail of 20 cycles has no
+slack. These faults were run before the merge of the WRITE rearm and not repeated after it.
 
 For the register proofs we applied the same kind of faults: a write started flag cleared on
 ``bready`` alone, read data taken with ``read_valid``, ready high in reset, a 17th offer, a sixth
@@ -309,7 +414,16 @@ Not covered
 * The FIFO at any DEPTH but 4 (the skid proof does cover the DEPTH 16 instance inside the skid).
 * Liveness: nothing proves that a record which has started is ever finished or that egress is
   ever ready. The wait bounds count records, not cycles.
-* The walk-end bound of the cancel-all walker, which is left out while the walker is reworked.
+* The walk-end bound of a walk that a new kill, a cancel reject or an open-order WRITE extends, and
+  of a walk whose gate cancels wait for egress. The proof assumes none of these, and the SVA checker
+  skips such walks. The specification's form ts + 4V + 20 is only derived from the proved one, not
+  asserted.
+* The walker's environment itself. The order table is not in the proof, so the result timing, the
+  quiet dropped visits and the falling counts of markable entries are assumptions, checked only in
+  simulation (``erd_rate_kill_chk`` and ``erd_kill_walker_formal_chk``). The first live visit of a
+  set is not checked against the table's real count.
+* The walker at more than 16 sets. The proof's arithmetic does not depend on the size, but it was
+  run at 16 sets only.
 * Key ownership beyond a depth of 19 cycles from reset, with register WRITEs of valid rows, or with
   values outside the small ranges above. There is no unbounded proof of ownership. k-induction would
   need invariants over the history, the images and the captured set rows of both tables. A task
