@@ -3,7 +3,7 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D ERD_SIZE_SMALL erd_pkg.sv erd_phase_ring.sv erd_fifo.sv erd_kill_walker.sv erd_kill_walker_prop.sv --top erd_kill_walker_prop
