@@ -178,9 +178,10 @@ The proof is unbounded, by k-induction at a depth of 8 with bitwuzla. Measured w
 carried a load of about 40, it took 48 s of wall time and 22 s of processor time under
 ``taskset -c 2-7`` (basecase and induction run side by side), and 254 s of wall time and 63 s of
 processor time on one core (``taskset -c 7``). With yices it took 215 s in the ``make formal`` run
-below and 786 s on one loaded core, so the harness uses bitwuzla. A depth of 6 was slower than 8,
-and an earlier form of the harness with fewer invariants did not finish at a depth of 24. The proof
-closes only with induction invariants (named ``*_i``) that describe the walk's state:
+below and 786 s on one loaded core, so the harness uses bitwuzla. With yices a depth of 6 was
+slower than 8, and an earlier form of the harness with fewer invariants did not finish at a depth
+of 24. The proof closes only with induction invariants (named ``*_i``) that describe the walk's
+state:
 
 * the harness phase equals the walker's and is one-hot, a running walk is tracked, its lap ends at
   pointer 16, and an idle walker has reached the lap end with nothing in flight,
