@@ -409,6 +409,18 @@ assertion failure. A first build had taken the key bits of ``key_home_a`` in the
 failed it in every test, so the open-order unit testbench was also run with the fixed checker bound,
 with no failure.
 
+With ``erd_kill_walker_formal_chk`` bound, the top-level testbench (test build with line and cover
+point coverage, after the merge of the WRITE rearm) ran the walker tests kill, kill_during_init,
+walker_stall, walker_order, walk_access, walk_kill_stall, walk_clear_rekill, walk_rate,
+walk_client_cancel, walk_write_passed, walk_write_remark and walk_write_settle, with the seeds of
+the test list. No assertion of the checker failed. The cover point ``walk_checked_c`` counts 23
+checked walks: kill 1 and 1, kill_during_init 1 and 1, walk_access 2 and 2, walker_order 1 and 1,
+walk_rate 6 and walk_client_cancel 7. The walks of walker_stall and walk_kill_stall wait for egress
+and those of walk_clear_rekill are rearmed, so none of them is checked. walk_write_passed (seed 1),
+walk_write_remark and walk_write_settle (seeds 1 and 2) failed on their own scoreboard checks: each
+sees one gate cancel more than it expects, in a lower set after set 15, which is the new lap that a
+WRITE now starts. No walk of those runs is checked, because each has an open-order WRITE.
+
 Not covered
 -----------
 
