@@ -419,7 +419,7 @@ walk_rate 6 and walk_client_cancel 7. The walks of walker_stall and walk_kill_st
 and those of walk_clear_rekill are rearmed, so none of them is checked. walk_write_passed (seed 1),
 walk_write_remark and walk_write_settle (seeds 1 and 2) failed on their own scoreboard checks: each
 sees one gate cancel more than it expects, in a lower set after set 15, which is the new lap that a
-WRITE now starts. No walk of those runs is checked, because each has an open-order WRITE.
+WRITE now starts. A failing run writes no coverage data, so their checked walks are not counted.
 
 Not covered
 -----------
