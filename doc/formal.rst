@@ -177,8 +177,8 @@ ts + 4V + 20. That form is not asserted separately.
 The proof is unbounded, by k-induction at a depth of 8 with bitwuzla. Measured while the host
 carried a load of about 40, it took 48 s of wall time and 22 s of processor time under
 ``taskset -c 2-7`` (basecase and induction run side by side), and 254 s of wall time and 63 s of
-processor time on one core (``taskset -c 7``). With yices it took 215 s in the ``make formal`` run
-below and 786 s on one loaded core, so the harness uses bitwuzla. With yices a depth of 6 was
+processor time on one core (``taskset -c 7``), and 24 s in the last ``make formal`` run below. With
+yices it took 215 s in a ``make formal`` run and 786 s on one loaded core, so the harness uses bitwuzla. With yices a depth of 6 was
 slower than 8, and an earlier form of the harness with fewer invariants did not finish at a depth
 of 24. The proof closes only with induction invariants (named ``*_i``) that describe the walk's
 state:
@@ -223,14 +223,14 @@ the count assumption on every later live visit of a set in a checked walk (``liv
 Sizes and results
 -----------------
 
-The times are wall times from one ``make formal`` run on a shared 8-core host (under
-``taskset -c 2-7``). The whole target took 3 min 17 s before the walker proof was added. The run
-with it took 12 min 52 s, while the host carried a load of about 18, so every proof took two to five
-times as long as before (``erd_egress_skid_client`` 93 s, ``erd_exposure`` 110 s,
-``erd_order_table`` 160 s). That run still proved the walker with yices (215 s). The times in the
-table are from the earlier run, except for ``erd_kill_walker``, which is the bitwuzla proof run on
-its own under the same load and was not repeated in a whole ``make formal`` run. An earlier run on the same host, while it
-was short of memory, took 32 min and timed out on ``erd_egress_skid_merge``.
+The times are wall times from ``make formal`` runs on a shared 8-core host (under
+``taskset -c 2-7``). The whole target took 3 min 17 s before the walker proof was added. With it,
+the target took 5 min 10 s while the host carried a load of about 18, and every proof took one and a
+half to two times as long as in the earlier run (``erd_egress_skid_client`` 52 s, ``erd_exposure``
+65 s, ``erd_order_table`` 89 s). The table gives the earlier run's times, and for
+``erd_kill_walker`` the loaded run's. A run before the walker proof moved from yices to bitwuzla
+took 12 min 52 s at a load of about 40, 215 s of it on the walker. An earlier run on the same host,
+while it was short of memory, took 32 min and timed out on ``erd_egress_skid_merge``.
 
 =========================  ==============================================  ===================  ================================  ======
 proof                      size                                            engine               result                            time
@@ -247,7 +247,7 @@ erd_regs                   formal build, full register map                 abc p
 erd_order_table            formal build (2 sets of 4 ways), small values   abc bmc3             bounded, depth 19                 65 s
 erd_exposure               formal build (2 position sets of 4 ways),       abc bmc3             bounded, depth 19                 44 s
                            small values
-erd_kill_walker            test build (16 sets of 4 ways), 8 credits       smtbmc bitwuzla      proved by k-induction, depth 8    48 s
+erd_kill_walker            test build (16 sets of 4 ways), 8 credits       smtbmc bitwuzla      proved by k-induction, depth 8    24 s
 =========================  ==============================================  ===================  ================================  ======
 
 The history is proved at the depth the design uses, four entries, with both push ports and both
