@@ -229,7 +229,7 @@ the target took 5 min 10 s while the host carried a load of about 18, and every 
 half to two times as long as in the earlier run (``erd_egress_skid_client`` 52 s, ``erd_exposure``
 65 s, ``erd_order_table`` 89 s). The table gives the earlier run's times, and for
 ``erd_kill_walker`` the loaded run's. A run before the walker proof moved from yices to bitwuzla
-took 12 min 52 s at a load of about 40, 215 s of it on the walker. An earlier run on the same host,
+took 12 min 52 s at a similar load with a testbench build beside it, 215 s of it on the walker. An earlier run on the same host,
 while it was short of memory, took 32 min and timed out on ``erd_egress_skid_merge``.
 
 =========================  ==============================================  ===================  ================================  ======
