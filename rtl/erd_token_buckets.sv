@@ -51,8 +51,10 @@ module erd_token_buckets
 
   // LANE HELPERS
   // verilator lint_off UNUSEDSIGNAL
+  // An order rejected with GATE_DISABLED refills and writes neither bucket, and nothing is
+  // forwarded from it.
   function automatic logic writes_bucket(lane_t lane);
-    return lane.kind == EVENT_ORDER && !lane.framing_error && !lane.bad_field;
+    return lane.kind == EVENT_ORDER && !lane.framing_error && !lane.bad_field && !lane.disabled;
   endfunction
 
   function automatic logic touches_session(lane_t lane);
@@ -153,7 +155,7 @@ module erd_token_buckets
 
   // ACCOUNT TIME
   // The round just before is not in the bucket time from the exposure tables, so its order is
-  // taken from the w4 lane when it is well formed and on the same account.
+  // taken from the w4 lane when it wrote its bucket on the same account.
   logic account_bypass;
 
   assign account_bypass = writes_bucket(
@@ -320,7 +322,8 @@ module erd_token_buckets
   end
 
   // WRITE BACK, L4
-  // Every well-formed order writes its time and level, and only an accepted one takes a token.
+  // Every order that writes its bucket writes time and level, and only an accepted one takes a
+  // token.
   logic write_l4;
   logic [SESSION_INDEX_WIDTH-1:0] write_session_l4;
 

@@ -497,8 +497,8 @@ package erd_exposure_model_pkg;
       result.order_set = open_set_of(session, order.client_order_id);
       result.position_set = position_set_of(account, instrument);
 
-      // Account bucket refill
-      result.bucket_used = well_formed && account < ACCOUNTS;
+      // Account bucket refill, left out for an order of the disabled gate
+      result.bucket_used = well_formed && !order.disabled && account < ACCOUNTS;
       if (result.bucket_used) begin
         result.bucket_time_before = account_states[account].bucket_time;
         result.refill = refill_of(account, order.tod);

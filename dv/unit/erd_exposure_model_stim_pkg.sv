@@ -802,6 +802,66 @@ package erd_exposure_model_stim_pkg;
       ));
       void'(bucket_order(
           ORDER_NEW,
+          ACCOUNT_BUCKET,
+          start + 104_000,
+          '0,
+          REASON_GATE_DISABLED,
+          0,
+          REASON_GATE_DISABLED,
+          "gate disabled keeps bucket"
+      ));
+      void'(bucket_order(
+          ORDER_NEW,
+          ACCOUNT_BUCKET,
+          start + 102_900,
+          '0,
+          REASON_NONE,
+          0,
+          REASON_ACCOUNT_RATE,
+          "refill from before disabled order"
+      ));
+      void'(bucket_order(
+          ORDER_NEW,
+          ACCOUNT_BUCKET,
+          start + 103_072,
+          '0,
+          REASON_NONE,
+          0,
+          REASON_NONE,
+          "token after disabled order"
+      ));
+      void'(bucket_order(
+          ORDER_NEW,
+          ACCOUNT_BUCKET,
+          start + 50_000,
+          '0,
+          REASON_GATE_DISABLED,
+          0,
+          REASON_GATE_DISABLED,
+          "disabled order after tod step back"
+      ));
+      void'(bucket_order(
+          ORDER_NEW,
+          ACCOUNT_BUCKET,
+          start + 60_000,
+          '0,
+          REASON_NONE,
+          0,
+          REASON_ACCOUNT_RATE,
+          "step back across disabled order"
+      ));
+      void'(bucket_order(
+          ORDER_NEW,
+          ACCOUNT_BUCKET,
+          start + 61_024,
+          '0,
+          REASON_NONE,
+          0,
+          REASON_NONE,
+          "refill from the new bucket time"
+      ));
+      void'(bucket_order(
+          ORDER_NEW,
           ACCOUNT_WRAP,
           ~64'd511,
           '0,
