@@ -1535,6 +1535,7 @@ package erd_model_pkg;
       longint unsigned config_read = config_cycle(t0);
       bit [SESSION_INDEX_WIDTH-1:0] session = head.session[SESSION_INDEX_WIDTH-1:0];
       bit framing, bad_field, session_in_range, account_in_range, instrument_in_range;
+      bit buckets_used;
       bit is_new, is_cancel, is_replace, sell, figure_sell, exact, accept, reference_from_feed;
       session_config_t session_config;
       account_row_t account_row;
@@ -1624,10 +1625,12 @@ package erd_model_pkg;
       end
 
       // BUCKET REFILL
+      // An order rejected with GATE_DISABLED leaves both buckets as they were.
+      buckets_used = !framing && !bad_field && reason != REASON_GATE_DISABLED;
       account_state = account_state_of(head.account);
       session_level = '0;
       account_level = '0;
-      if (!framing && !bad_field) begin
+      if (buckets_used) begin
         if (session_in_range) begin
           session_level =
               refill(st.session_bucket[session], tod, session_config.rate, session_config.burst);
@@ -1744,7 +1747,7 @@ package erd_model_pkg;
       end
 
       // BUCKET WRITE-BACK
-      if (!framing && !bad_field) begin
+      if (buckets_used) begin
         bit take = accept && !is_cancel;
         if (session_in_range) begin
           st.session_bucket[session].bucket_level = 48'(session_level - (take ? ONE_TOKEN : '0));

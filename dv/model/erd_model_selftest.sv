@@ -739,6 +739,93 @@ module erd_model_selftest;
     expect_order("cancel takes no token", t0 + 24, 1'b1, REASON_NONE);
   endfunction
 
+  // Session 3 again on its own instrument, with account 7, whose bucket refills just under one
+  // token per ns up to 1000
+  function automatic void disabled_buckets();
+    bit [63:0] start = 64'd20_000_000;
+    row_image_t earlier;
+    row_image_t written;
+    string complaint;
+    bit exact;
+    longint unsigned t0;
+    bit [63:0] accepted[] = '{64'h80, 64'h81, 64'h84, 64'h86, 64'h89};
+
+    // empty session bucket
+    feed(at_phase(1), 144, 100, start);
+    t0 = at_phase(0);
+    send(t0, ORDER_NEW, 0, S3, 7, 144, 64'h80, 100, 1, start);
+    expect_order("first of two tokens", t0, 1'b1, REASON_NONE);
+    send(t0 + 4, ORDER_NEW, 0, S3, 7, 144, 64'h81, 100, 1, start);
+    expect_order("second of two tokens", t0 + 4, 1'b1, REASON_NONE);
+    cyc += 100;
+    earlier = table_read(TABLE_ACCOUNT_STATE, 7, 0, exact, 10);
+    check("account bucket time is the last order's tod", earlier[303:240] == start && exact);
+
+    // GATE_DISABLED leaves both buckets
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+    t0 = at_phase(0);
+    send(t0, ORDER_NEW, 0, S3, 7, 144, 64'h82, 100, 1, start + 4096);
+    expect_order("new order while disabled", t0, 1'b0, REASON_GATE_DISABLED);
+    send(t0 + 4, ORDER_CANCEL, 0, S3, 7, 144, 64'h80, 0, 0, start + 4096);
+    expect_order("cancel while disabled", t0 + 4, 1'b0, REASON_GATE_DISABLED);
+    cyc += 100;
+    check("disabled orders leave the account bucket", table_read(
+          TABLE_ACCOUNT_STATE, 7, 0, exact, 10) == earlier && exact);
+    void'(write(REG_CONTROL, 1));
+    cyc += 4;
+
+    // The tod steps back below the disabled orders, so only the refill from the last enabled order
+    // counts.
+    t0 = at_phase(0);
+    send(t0, ORDER_NEW, 0, S3, 7, 144, 64'h83, 100, 1, start + 1023);
+    expect_order("disabled orders refilled nothing", t0, 1'b0, REASON_SESSION_RATE);
+    send(t0 + 4, ORDER_NEW, 0, S3, 7, 144, 64'h84, 100, 1, start + 1024);
+    expect_order("refill from before the disabled orders", t0 + 4, 1'b1, REASON_NONE);
+
+    // Any other reject still refills and writes its buckets.
+    send(t0 + 8, ORDER_NEW, 0, S3, 7, 144, 64'h85, 100, 0, start + 4096);
+    expect_order("zero quantity", t0 + 8, 1'b0, REASON_BAD_QUANTITY);
+    send(t0 + 12, ORDER_NEW, 0, S3, 7, 144, 64'h86, 100, 1, start + 2000);
+    expect_order("zero quantity refilled to the burst", t0 + 12, 1'b1, REASON_NONE);
+    cyc += 100;
+    check("a later step back keeps the bucket time", table_read(TABLE_ACCOUNT_STATE, 7, 0, exact, 10
+          ) [303:240] == start + 2000 && exact);
+
+    // A disabled order right after a WRITE of its account's state row keeps the written row.
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+    written = table_read(TABLE_ACCOUNT_STATE, 7, 0, exact, 10);
+    written[239:192] = '0;
+    written[303:240] = start + 5000;
+    start_write(7, written);
+    t0 = at_phase(0);
+    send(t0, ORDER_NEW, 0, S3, 7, 144, 64'h87, 100, 1, start + 9000);
+    expect_order("order beside the WRITE", t0, 1'b0, REASON_GATE_DISABLED);
+    cyc += 8;
+    check("WRITE beside the order settles", model.state_access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("WRITE beside the order took a window", model.state_access_check(cyc, complaint));
+    cyc += 100;
+    check("the written row stays", table_read(TABLE_ACCOUNT_STATE, 7, 0, exact, 10
+          ) == written && exact);
+    void'(write(REG_CONTROL, 1));
+    cyc += 4;
+    t0 = at_phase(0);
+    send(t0, ORDER_NEW, 0, S3, 7, 144, 64'h88, 100, 1, start + 5000);
+    expect_order("written account bucket is empty", t0, 1'b0, REASON_ACCOUNT_RATE);
+    send(t0 + 4, ORDER_NEW, 0, S3, 7, 144, 64'h89, 100, 1, start + 5002);
+    expect_order("two ns after the written bucket time", t0 + 4, 1'b1, REASON_NONE);
+
+    // remove the accepted orders
+    foreach (accepted[i]) begin
+      order_step($sformatf("cancel of 0x%0h", accepted[i]), at_phase(0), ORDER_CANCEL, 0, S3, 7,
+                 144, accepted[i], 0, 0, 1'b1, REASON_NONE);
+      send_report($sformatf("cancel ack of 0x%0h", accepted[i]), REPORT_CANCEL_ACK, ORDER_CANCEL,
+                  S3, 7, 144, accepted[i], 0, 0, REASON_NONE);
+    end
+  endfunction
+
   // Account 8 gets a maximum quantity of 10 at one commit and 1,000,000 back at the next
   function automatic void commits();
     bit exact;
@@ -1292,6 +1379,7 @@ module erd_model_selftest;
     cancel_rules();
     replace_sequence();
     token_buckets();
+    disabled_buckets();
     commits();
     kills();
     overflow_and_staging();
