@@ -18,7 +18,11 @@ bind erd_exposure erd_exposure_chk #(
     .keyed         ({ingress_all_report_w4.kind == EVENT_REPORT
         && !ingress_all_report_w4.framing_error && !ingress_all_report_w4.bad_field,
                      ingress_all_order_w4.kind == EVENT_ORDER}),
-    .resolve_match ({u_position_table.g_resolve[1].match, u_position_table.g_resolve[0].match})
+    .resolve_match ({u_position_table.g_resolve[1].match, u_position_table.g_resolve[0].match}),
+    .held_valid    (1'b0),
+    .held_index    ('0),
+    .held_row      ('0),
+    .held_mask     ('0)
 );
 
 bind erd_exposure erd_exposure_chk #(
@@ -39,5 +43,14 @@ bind erd_exposure erd_exposure_chk #(
     .ram_address   (u_account_state.ram_address),
     .ram_write_data(u_account_state.ram_write_row),
     .keyed         ('0),
-    .resolve_match ('0)
+    .resolve_match ('0),
+    // An order rejected with GATE_DISABLED leaves both bucket fields of its account as the row
+    // before it, or as a state WRITE of its round wrote them.
+    .held_valid    (ingress_all_order_w4.kind == EVENT_ORDER && !ingress_all_order_w4.framing_error
+        && !ingress_all_order_w4.bad_field && ingress_all_order_w4.disabled
+        && ingress_all_order_w4.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)),
+    .held_index    (account_index_w4[0]),
+    .held_row      (round_q.same_account && round_q.report_account_write ? write_account
+        : account_l1[0]),
+    .held_mask     (account_state_t'{bucket_time: '1, bucket_level: '1, default: '0})
 );

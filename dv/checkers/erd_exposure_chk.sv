@@ -26,7 +26,13 @@ module erd_exposure_chk
 
     // VIEWS
     input logic [LANES-1:0]                keyed,
-    input logic [LANES-1:0][WAYS_USED-1:0] resolve_match
+    input logic [LANES-1:0][WAYS_USED-1:0] resolve_match,
+
+    // FIELDS THE ROUND'S ORDER LEAVES ALONE, at L3
+    input logic                   held_valid,
+    input logic [INDEX_WIDTH-1:0] held_index,
+    input logic [  ROW_WIDTH-1:0] held_row,
+    input logic [  ROW_WIDTH-1:0] held_mask
 );
 
   // PUSHES OF THE LAST L4
@@ -67,6 +73,25 @@ module erd_exposure_chk
     end
   end
 
+  // HELD FIELDS
+  logic held_q;
+  logic [INDEX_WIDTH-1:0] held_index_q;
+  logic [ROW_WIDTH-1:0] held_row_q;
+  logic [ROW_WIDTH-1:0] held_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 1'b0;
+    else if (phase[3]) held_q <= held_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase[3]) begin
+      held_index_q <= held_index;
+      held_row_q   <= held_row & held_mask;
+      held_mask_q  <= held_mask;
+    end
+  end
+
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
 
   phase_one_hot_a :
@@ -85,6 +110,14 @@ module erd_exposure_chk
   // the history did not forward.
   write_is_pushed_a :
   assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> write_pushed);
+
+  // Every row pushed at L4 on the held index carries the held fields, whichever lane pushes it.
+  for (genvar port = 0; port < LANES; port++) begin : g_held
+    held_fields_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase[0] && held_q && push_valid[port] && push_index[port] == held_index_q
+        |-> (push_row[port] & held_mask_q) == held_row_q);
+  end
 
   // UNIQUE KEYS
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane

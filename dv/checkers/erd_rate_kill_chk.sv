@@ -11,6 +11,7 @@ module erd_rate_kill_chk
     // verilator lint_off UNUSEDSIGNAL
     input lane_t ingress_all_order_w2,
     input lane_t ingress_all_order_w4,
+    input lane_t ingress_all_order_w5,
 
     input logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
     input logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
@@ -27,8 +28,10 @@ module erd_rate_kill_chk
     input logic                            kill_regs_walking_q,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                    kill_eval_session_rate_l3,
-    input logic [REFILL_WIDTH-1:0] kill_expo_refill_l1,
+    input logic                                     kill_eval_session_rate_l3,
+    input logic [REFILL_WIDTH-1:0]                  kill_expo_refill_l1,
+    input logic [    SESSIONS-1:0][  TOD_WIDTH-1:0] session_time_q,
+    input logic [    SESSIONS-1:0][TOKEN_WIDTH-1:0] session_level_q,
 
     input logic                                kill_ingress_visit_valid,
     input visit_t                              kill_ingress_visit,
@@ -104,6 +107,12 @@ module erd_rate_kill_chk
   assign write_global_clear = regs_kill_write_valid && regs_kill_write_level == KILL_GLOBAL
       && !regs_kill_write_value;
   assign result_step = result_set - last_result_set_q;
+
+  // verilator lint_off UNUSEDSIGNAL  // only the kind and the reject flags are read
+  function automatic logic gate_disabled(lane_t lane);
+    return lane.kind == EVENT_ORDER && !lane.framing_error && !lane.bad_field && lane.disabled;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // VISITED SETS
   // Results come back in launch order, so the set of a result is the one taken VISIT_LATENCY
@@ -353,6 +362,21 @@ module erd_rate_kill_chk
       phase_one_hot_q[1] && (ingress_all_order_w4.kind != EVENT_ORDER
       || ingress_all_order_w4.framing_error || ingress_all_order_w4.bad_field)
       |-> kill_expo_refill_l1 == '0);
+
+  // An order rejected with GATE_DISABLED gets no account refill, and its L4 writes no session
+  // bucket, so every session row is unchanged in the next cycle.
+  refill_gate_disabled_a :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_one_hot_q[1] && gate_disabled(
+      ingress_all_order_w4
+  ) |-> kill_expo_refill_l1 == '0);
+  session_gate_disabled_a :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_one_hot_q[0] && gate_disabled(
+      ingress_all_order_w5
+  ) |=> $stable(
+      session_time_q
+  ) && $stable(
+      session_level_q
+  ));
 
   // verilator lint_on SYNCASYNCNET
 

@@ -245,6 +245,31 @@ module erd_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       response_due_q |-> response_age_q < AGE_WIDTH'(ACCESS_RESPONSE_CYCLES));
 
+  // STATE WRITE RESPONSE
+  // A WRITE taken at the end of window k answers in the cycle after the last cycle of window k + 5,
+  // after its row has been pushed and written, so no enabled order can meet it.
+  localparam logic [AGE_WIDTH-1:0] WRITE_RESPONSE_AGE = AGE_WIDTH'(LOOP_WINDOWS * PHASES);
+
+  logic                 write_travels_q;
+  logic [AGE_WIDTH-1:0] write_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_travels_q <= 1'b0;
+      write_age_q     <= '0;
+    end else if (ingress_regs_access_taken) begin
+      write_travels_q <= regs_ingress_access.write;
+      write_age_q     <= '0;
+    end else if (write_travels_q) begin
+      if (s_axil_bvalid) write_travels_q <= 1'b0;
+      write_age_q <= write_age_q + 1'b1;
+    end
+  end
+
+  access_write_response_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_travels_q |-> s_axil_bvalid == (write_age_q == WRITE_RESPONSE_AGE));
+
   // STATE ACCESS AND KILL
   access_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
