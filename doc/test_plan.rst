@@ -205,6 +205,13 @@ Tests
      - A state WRITE refused at full report load, its response held until an order of the next
        window has opened the model's checkpoint, and a COMMIT that rolls back to it, then a READ of
        the row
+   * - bucket_disabled
+     - Orders rejected with GATE_DISABLED against session and account buckets: the time of day
+       stepping back and forward across the disabled interval, a session rate committed while
+       disabled, the enable edge between two adjacent windows, tick and unknown-cancel rejects that
+       still refill, an account-state WRITE with an order of its account in the window before, the
+       same window (phases 0, 2 and 3) and the window after, read back, and an enabled order right
+       after such a WRITE
 
 Requirements and coverage
 -------------------------
@@ -293,8 +300,9 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
        cover_reason_credit_limit
    * - S13
-     - Token buckets per session and account, exact fixed-point refill, step back refills nothing
-     - buckets, bucket_one_short
+     - Token buckets per session and account, exact fixed-point refill, step back refills nothing,
+       neither bucket used by an order rejected with GATE_DISABLED
+     - buckets, bucket_one_short, bucket_disabled
      - cover_session_bucket_one_token, cover_session_bucket_one_short,
        cover_session_bucket_at_burst, cover_account_bucket_one_token,
        cover_account_bucket_one_short, cover_refill_across_wrap, cover_refill_step_back,

@@ -328,6 +328,7 @@ module erd_tb_top;
   `include "walk_clear_rekill.svh"
   `include "walk_write_settle.svh"
   `include "audit_clamp.svh"
+  `include "bucket_disabled.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -357,7 +358,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[37] = '{
+  localparam string test_names[38] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -394,7 +395,8 @@ module erd_tb_top;
       "refused_write_commit",
       "walk_clear_rekill",
       "walk_write_settle",
-      "audit_clamp"
+      "audit_clamp",
+      "bucket_disabled"
   };
 
   // TEST SELECTION
@@ -691,6 +693,13 @@ module erd_tb_top;
     if (selected("audit_clamp")) begin
       #0;
       test_audit_clamp();
+      finish_test();
+    end
+
+  initial
+    if (selected("bucket_disabled")) begin
+      #0;
+      test_bucket_disabled();
       finish_test();
     end
 
