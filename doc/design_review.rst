@@ -23,6 +23,10 @@ set only when a visit leaves markable entries there, dropping the visits launche
 plan was reviewed the same way, and rows WK1 to WK9 hold the findings. WK9 is a fault in the earlier
 resolve stage that came up while the plan was written.
 
+Then an order rejected with GATE_DISABLED stopped refilling and writing its session and account
+buckets, because such an order could meet an account-state WRITE in the loop and write the written
+level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the review of that plan.
+
 .. list-table:: Findings
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -303,3 +307,61 @@ resolve stage that came up while the plan was written.
        its count of entries left brings the walker back to the set in the same lap.
      - unit test order_table (the case itself); top test walker_order (sets with two or more entries
        of killed scopes)
+   * - BK1
+     - The loop notes kept the old rule for the account image of a rejected order and for the bucket
+       time forwarded from round W+3. An order rejected with GATE_DISABLED at t0 = 4j+2 and an
+       enabled order of the same account and session at 4j+4: with only the write-back changed, the
+       second order refilled from the first one's time, 0.75 token where the rule gives 1.25, and a
+       tod step back between the two turned a rate reject into an accept.
+     - high
+     - The account time of round W+3's order and the session times of the orders ahead are forwarded
+       only from an order that wrote its bucket, and an order rejected with GATE_DISABLED writes no
+       account image. The loop notes and the specification say so.
+     - unit test exposure (disabled orders between orders of one account, with and without a step
+       back); top test bucket_disabled (the enable edge between adjacent windows); bound checkers
+       erd_rate_kill_chk and erd_exposure_chk (a disabled order changes no session row and no bucket
+       field of a pushed account row)
+   * - BK2
+     - The response of a state-table command was bounded only from above. A WRITE answered at its
+       slot would let CONTROL.enable rise for an order of the next window, which reads the written
+       level at L0 and the bucket time from before the WRITE, refills to the burst and is accepted.
+     - medium
+     - None in the design. A WRITE that takes the slot of window k answers in the cycle after the
+       last cycle of window k + 5, after its row has been pushed and written. The specification
+       states this.
+     - bound checker erd_regs_chk (response cycle of every WRITE); top test bucket_disabled (an
+       enabled order right after a WRITE)
+   * - BK3
+     - The cycle in which a WRITE samples CONTROL.enable and the spacing of two AXI4-Lite writes were
+       not given. Under one reading, a WRITE accepted in the cycle of the previous write's b handshake
+       saw enable still 0 while the orders of its own window saw 1.
+     - medium
+     - None in the design. A WRITE accepted in cycle tw samples enable in cycle tw + 1, the value an
+       order with t0 = tw samples, and ``awready`` and ``wready`` rise only in the cycle after the b
+       handshake. The specification states both.
+     - formal proof of the AXI4-Lite slave (one write at a time, make formal); top tests
+       access_bound and commit (WRITE with the gate enabled refused)
+   * - BK4
+     - The obligation that no enabled order applies between a WRITE's check of CONTROL.enable and the
+       moment its row is visible fails for a correct design. An order enabled at t0 = 4m+3 applies in
+       round m+4, after the check of a WRITE accepted at 4m+5 and before that WRITE's round m+6.
+     - low
+     - The specification states the rule that holds instead: every order with t0 from tw to the cycle
+       after the WRITE's response is rejected with GATE_DISABLED or an earlier reason, and every
+       order before tw arrived in an earlier window and applies ahead of the WRITE.
+     - top test bucket_disabled (a WRITE with an order of its account in the window before, the same
+       window and the window after)
+   * - BK5
+     - Deferring the refill loses nothing only at one rate and burst. A COMMIT of a lower session rate
+       while the gate is disabled turned an accept under the old rule into SESSION_RATE.
+     - low
+     - The specification drops the claim and says that the first order after a disabled interval
+       refills over the whole time since its bucket time, at the rate and burst in force for it.
+     - top test bucket_disabled (a session rate committed while the gate is disabled)
+   * - BK6
+     - A tod step back across a disabled interval: the first enabled order refills nothing, where
+       the old rule refilled it from the disabled order's time.
+     - low
+     - Stated in the specification. That order writes its own tod as the bucket time.
+     - unit test exposure (step back across a disabled order, then a refill from the new bucket
+       time); top test bucket_disabled

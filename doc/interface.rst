@@ -598,14 +598,24 @@ Credit used is open notional plus executed notional.
 
 Each session and each account has a token bucket. The level is a fixed-point number of tokens with 32
 fraction bits, the rate is in tokens per ns with 32 fraction bits, and the burst is in whole tokens.
-At every order that has no framing error or bad field:
+Every order that is not rejected with FRAMING, BAD_FIELD or GATE_DISABLED uses its buckets as
+follows:
 
 - elapsed = tod at t0 minus the bucket time, modulo 2^64. An elapsed value of 2^63 or more is a step
   backwards and refills nothing.
 - level' = min(level + elapsed x rate, burst x 2^32), computed exactly.
-- A new order or replace passes when level' is at least 2^32, and takes 2^32 if it is accepted.
-- The bucket is written back with level' (less the token taken) and bucket time = tod at t0, whether
-  the order is accepted or not. A cancel refills and writes its buckets but never takes a token.
+- A new order or replace passes when level' is at least 2^32, and takes 2^32 if it is accepted. A
+  cancel never takes a token.
+- The bucket is written back with level' (less the token taken) and bucket time = tod at t0. This
+  holds for an accepted order and for an order rejected with any other reason.
+
+An order rejected with FRAMING, BAD_FIELD or GATE_DISABLED neither refills nor writes its session
+bucket or its account bucket. Both keep the value of the decided state before it, and a READ of the
+account state row returns that value. The next order that uses the bucket refills it over the whole
+time since the bucket time left by the last order that used it, or by a WRITE of the row. It does so
+at the rate and burst in force for that order, so a rate or burst committed while the gate was
+disabled applies to the whole disabled interval. If that order's tod is behind the bucket time (an
+elapsed value of 2^63 or more), it refills nothing and writes its own tod as the bucket time.
 
 The session bucket is used only when the session field is below 32, and the account bucket only when
 the account field is in range. The rate and burst are those in force for the order.
@@ -710,7 +720,7 @@ ignored with OKAY. Bits that a register does not store read as 0. Reads of a sha
 the shadow copy, which is active only after the next COMMIT.
 
 The AXI4-Lite port takes one write and one read at a time. ``awready`` and ``wready`` each fall
-after their own handshake and rise again when the write response has been taken, and ``arready``
+after their own handshake and rise again in the cycle after the b handshake, and ``arready``
 falls after its handshake until the read data has been taken. ``rresp`` is always OKAY, and
 ``bresp`` is OKAY or SLVERR.
 
@@ -868,19 +878,25 @@ Configuration changes while trading are staged and committed together at an epoc
   bank's row if present, else the table row.
 - WRITE of a configuration table writes the row directly. It is allowed only while CONTROL.enable is
   0 and nothing drains, and is refused with SLVERR otherwise.
-- READ and WRITE of a state table are events of the sequence (see Event order). WRITE is allowed only
-  while CONTROL.enable is 0, and is refused with SLVERR otherwise. READ returns the current value
-  including every earlier event.
+- READ and WRITE of a state table are events of the sequence (see Event order). READ returns the
+  current value including every earlier event.
 - A state-table command waits for a window whose report slot is idle. Reports come first, so the
   command is offered to the report slots of the 16 windows whose phase-0 cycle comes after tw, the
   cycle in which its TABLE_COMMAND write is accepted (the later of the aw and w handshakes). It takes
   the first of these slots in which no report arrived, ahead of a walker visit that wants the same
-  slot, so its slot never depends on the walker or on egress. A command that takes the slot of window k receives its write response no later than the
-  cycle after the last cycle of window k + 5. If none of the 16 slots is idle, the command gives
+  slot, so its slot never depends on the walker or on egress. A command that takes the slot of
+  window k receives its write response no later than the cycle after the last cycle of window k + 5,
+  and a WRITE receives it exactly in that cycle. If none of the 16 slots is idle, the command gives
   SLVERR in the cycle after the last cycle of the 16th window, sets TABLE_STATUS.error and changes
   nothing, and a refused READ leaves TABLE_DATA unchanged. A command that takes the slot of the 16th
-  window completes normally. A report stream at
-  full rate is never slowed by a command.
+  window completes normally. A report stream at full rate is never slowed by a command.
+- A state-table WRITE is refused with SLVERR when CONTROL.enable is 1 in cycle tw + 1, the cycle in
+  which an order with t0 = tw samples it. The port takes one write at a time, so enable then stays 0
+  until a CONTROL write accepted after the WRITE's response. Every order with t0 from tw to the cycle
+  after that response is therefore rejected with GATE_DISABLED or an earlier reason, which covers
+  every order of the WRITE's window and of the five windows after it. Every order with t0 before tw
+  arrived in an earlier window and applies ahead of the WRITE. No order that uses a bucket meets the
+  WRITE in the loop, and the first one after it reads the written bucket level and time together.
 - Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
   TABLE_STATUS.error. A command value other than 1 to 3, a table id above 5 and a row or set at or
   above the table's depth are refused too.
@@ -1106,7 +1122,9 @@ Where requests meet
 - A COMMIT and orders or reports: see Shadow commit and staging. A configuration READ meeting a
   drain sees the active bank's row until it has been written, so it never sees an older value.
 - A state table register access and traffic: the access is one event in the sequence; its order
-  relative to events of the same and the previous window is free.
+  relative to events of the same and the previous window is free. Every order that a WRITE can meet
+  in the loop is rejected with GATE_DISABLED (see Shadow commit and staging), so it leaves the
+  written buckets alone.
 - A kill and the walker: see Kill. A kill bit cleared during a walk stops further marks for that
   scope; entries already marked keep their flags.
 - A configuration WRITE during traffic is refused, so it never meets an order.

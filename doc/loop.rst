@@ -105,7 +105,8 @@ Design, section 4.6. Each event builds its image for both outcomes of the round'
 images are registered at the end of L3 with the decision. A rejected order's image is its pre-image,
 which includes the earlier report's change when both share a row. The exception is the account
 bucket, which every well-formed order writes back with its refilled level and arrival time, taking a
-token only on accept.
+token only on accept. An order rejected with GATE_DISABLED is left out. It writes no account image,
+so its account row keeps the L0 pre-image, bucket fields included.
 
 At L4 the decision picks the images for three uses: the bypass into the next round's L0, the history
 push (earlier event on port 0, later on port 1) and the write data of W+5. When both events write one
@@ -113,7 +114,16 @@ index and way, only the later image is pushed and written, because it already ho
 and the report lane's phase-3 write could otherwise land after the order's phase-2 write. A
 rejected later order writes nothing to the open-order and position ways, so the earlier image stands
 there. On the account row it writes its bucket and its pre-image, which is the earlier report's
-image.
+image, unless it was rejected with GATE_DISABLED and writes nothing.
+
+The account bucket time of the round's order is read in round W+3, before round W+3's images exist,
+so ``erd_token_buckets`` takes the time of round W+3's order instead when that order wrote its
+bucket on the same account. The session bucket time is forwarded in the same way from the orders
+ahead of it that have not yet written the session flops. Nothing is forwarded from an order rejected with GATE_DISABLED, and nothing
+from a report-lane WRITE of the account row, whose level reaches an order of the same or the next
+round at L0 but whose time does not. Such an order is always rejected with GATE_DISABLED and writes
+no bucket, because a WRITE is refused while the gate is enabled and the gate takes no CONTROL write
+before the WRITE's response.
 
 Fill release and reservations
 -----------------------------
@@ -258,7 +268,7 @@ next L4.
      - ``TOKEN_WIDTH+1``
      - L1 to L4
      - saturated account refill for the round's order, elapsed time taken from round W+3's order
-       when it was well formed and on the same account
+       when it wrote its bucket on the same account. 0 for an order that writes no bucket.
    * - ``otable_expo_order_reservation_l2``, ``otable_expo_report_reject_l2``,
        ``otable_expo_report_accept_l2``
      - ``reservation_t``
