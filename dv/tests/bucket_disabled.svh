@@ -99,10 +99,10 @@ endtask
 // ACCOUNT STATE WRITE BESIDE DISABLED ORDERS
 // The WRITE's handshake is placed at phase 1, so with no reports it takes the slot of the window
 // that begins three cycles later. Orders of the account arrive at the given offsets from that
-// window's first cycle. An order in the window before or at phases 0 to 2 of the slot's window may
-// come before the WRITE in the sequence, and one at phase 3 or in the window after comes after it.
-// Every one is rejected with GATE_DISABLED at a tod that would refill the written bucket, so the
-// row must read back exactly as written.
+// window's first cycle. The WRITE may take either place against an order of its own window or of
+// the window before, and an order of the window after follows it. Every order is rejected with
+// GATE_DISABLED at a tod that would refill the written bucket, so whichever place the WRITE takes,
+// the row must read back exactly as written.
 task automatic disabled_write_case(string name, int offsets[$], logic [63:0] written_time,
                                    logic [63:0] order_tod);
   account_state_t state;
