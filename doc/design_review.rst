@@ -27,6 +27,7 @@ To close WK1, an accepted WRITE of the open-order table now rearms the walker wh
 set, as a cancel reject does. The plan took the rearm when the WRITE applies in the loop. It was
 reviewed the same way, and rows WR1 to WR4 hold the findings. After WR1 the rearm is taken in the cycle
 in which the WRITE takes its report slot.
+
 Then an order rejected with GATE_DISABLED stopped refilling and writing its session and account
 buckets, because such an order could meet an account-state WRITE in the loop and write the written
 level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the review of that plan.
