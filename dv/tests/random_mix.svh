@@ -193,7 +193,7 @@ task automatic mix_state_read();
   mix_count("state read");
 endtask
 
-// Orders of the disabled gate still refill their buckets, and the write then clears the
+// Orders of the disabled gate leave their buckets alone, and the write then clears the
 // executed notional and tops up the bucket of one account. The sources are held empty around
 // the write, because its place among the events of its own and the previous window is free.
 task automatic mix_state_write();

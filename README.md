@@ -160,10 +160,9 @@ the gate-level test are described in [doc/timing.rst](doc/timing.rst).
   in the gate cancel order check.
 - The key ownership proofs of the open-order and position tables (make formal) are bounded at 19
   cycles from reset, with small key and value ranges and register WRITEs of invalid rows only. The
-  concurrent checker of the same property runs in every top-level test. There is no proof of the
-  walk-end bound.
+  concurrent checker of the same property runs in every top-level test. The walk-end bound is
+  proved on the walker alone, with the open-order table's visit results assumed, for walks that no
+  new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
+  erd_kill_walker_formal_chk checks the same bound in the top-level tests.
 - The bound of STATUS.walking after the walk's last visit is checked in every test only when no
   gate cancel waits (bound checker), and with gate cancels only in walk_rate.
-- A register write of an account state row in the same round as an order is not used for that
-  order's bucket time. Such an order is always rejected (the gate is disabled for register
-  writes), but its bucket is still written.
