@@ -55,7 +55,8 @@ The interface, record formats, reject reasons and register map are specified in
 - Kill at global, session and account level from AXI4-Lite or the kill pin, with a cancel-all
   walker that takes one open-order set per idle report slot and sends gate cancels in set order.
   A set with nothing to cancel costs one window, so a walk over an empty full-size table takes
-  16,384 windows plus the loop depth.
+  16,384 windows plus the loop depth. An accepted WRITE of the open-order table while a kill bit
+  is set starts another lap, as an exchange reject of a cancel does.
 - Staged configuration committed at epoch boundaries, and an audit stream of two-beat records.
 
 ## Layout
