@@ -2,6 +2,12 @@ localparam int unsigned PASSED_OTHER_ACCOUNT = 5;  // never killed
 localparam int unsigned PASSED_OTHER_SET = 5;
 localparam int unsigned PASSED_IDLE_WINDOWS = 64;  // idle windows from the WRITE's slot on
 localparam int unsigned PASSED_FALL_SLACK = 20;  // cycles from the last visit's slot
+localparam int unsigned PASSED_CLEAR_SESSION = 1;  // killed, then cleared after the WRITE
+localparam int unsigned PASSED_CLEAR_ACCOUNT = 3;  // never killed
+localparam int unsigned PASSED_KEPT_ACCOUNT = 7;  // killed until the walk ends
+localparam int unsigned PASSED_CLEAR_SET = 4;
+localparam int unsigned PASSED_KEPT_SETS[3] = '{6, 9, 15};
+localparam int unsigned PASSED_CLEAR_DELAY = 2;  // kill bit falls from tw + 2
 
 typedef struct {
   string name;
@@ -218,6 +224,119 @@ task automatic passed_other(string name, bit killed, logic [63:0] id, int unsign
     tb_error($sformatf("%s: %0d gate cancels", name, gate_cancels_seen - from));
 endtask
 
+// The subject is killed only through its session, and the account of the fillers stays killed. The
+// walk has passed the subject's set at the WRITE, so the lap from the slot reaches it near its end,
+// long after the session kill is cleared. That visit must leave the entry unmarked, while the
+// fillers above the WRITE's lap start still get their gate cancels.
+task automatic passed_clear(ref logic [63:0] next_id);
+  string name = "session kill cleared after the WRITE";
+  int unsigned kept_sets[$];
+  logic [63:0] id;
+  int unsigned way;
+  int unsigned from;
+  int unsigned first_cancel;
+  longint unsigned slot_end;
+  longint unsigned cleared;
+  longint unsigned earliest_visit;
+  longint unsigned last_kept_valid = 0;
+  image_t written;
+  image_t image;
+  order_entry_t entry;
+  logic [1:0] resp;
+
+  id = exposure_id_in_set(PASSED_CLEAR_SESSION, PASSED_CLEAR_SET, next_id);
+  next_id = id + 1;
+  void'(send_new(
+      PASSED_CLEAR_SESSION, PASSED_CLEAR_ACCOUNT, 2, 1'b1, id, good_price(2), good_quantity(2, 1)
+  ));
+  foreach (PASSED_KEPT_SETS[index]) kept_sets.push_back(PASSED_KEPT_SETS[index]);
+  walker_open_in_sets(PASSED_KEPT_ACCOUNT, kept_sets, next_id);
+  wait_sources_idle();
+  wait_cycles(60);
+  walk_find_way(TABLE_OPEN_ORDER, PASSED_CLEAR_SET, PASSED_CLEAR_ACCOUNT, id, way);
+  table_read(TABLE_OPEN_ORDER, PASSED_CLEAR_SET, written, resp, way);
+  set_enable(1'b0);
+  remark_feed_on = 1'b1;
+  wait_cycles(4 * PHASES);
+
+  // KILL AND HOLD
+  from = u_scoreboard.gate_cancel_sets.size();
+  first_cancel = rate_cancel_valid.size();
+  reg_write(REG_KILL_SESSION, 32'(1) << PASSED_CLEAR_SESSION);
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(PASSED_KEPT_ACCOUNT));
+  reg_write(REG_KILL_ACCOUNT, 32'd1);
+  wait_cycles(8 * PHASES);
+  remark_until_set(name, from, PASSED_KEPT_SETS[0]);
+  if (u_scoreboard.gate_cancel_sets.size() - from != 2 || remark_cancels(
+          PASSED_CLEAR_SESSION, id
+      ) != 1)
+    tb_error($sformatf(
+             "%s: %0d gate cancels before the WRITE, %0d of the subject, expected 2 and 1",
+             name,
+             u_scoreboard.gate_cancel_sets.size() - from,
+             remark_cancels(
+                 PASSED_CLEAR_SESSION, id
+             )
+             ));
+
+  // WRITE, THEN SESSION CLEAR
+  // The lap begins above the last held set, so the subject's set is among its last visits.
+  table_address(TABLE_OPEN_ORDER, PASSED_CLEAR_SET, way);
+  table_fill(written, ORDER_ENTRY_WIDTH);
+  passed_write(name, slot_end);
+  u_axil.write(REG_KILL_SESSION, 32'd0, resp, cleared);
+  earliest_visit = slot_end + PHASES * (OPEN_SETS - PASSED_KEPT_SETS[0] + PASSED_CLEAR_SET);
+  if (cleared + PASSED_CLEAR_DELAY >= earliest_visit)
+    tb_error($sformatf(
+             "%s: session clear at %0d is not before the earliest visit of set %0d at %0d",
+             name,
+             cleared,
+             PASSED_CLEAR_SET,
+             earliest_visit
+             ));
+  passed_check_walk(name, slot_end, first_cancel, {SESSION_FIELD_WIDTH'(PASSED_CLEAR_SESSION), id});
+  remark_feed_on = 1'b0;
+  walk_idle_window.delete();
+
+  // OUTCOME
+  if (gate_cancels_seen - from != $size(PASSED_KEPT_SETS) + 1)
+    tb_error($sformatf(
+             "%s: %0d gate cancels, expected %0d",
+             name,
+             gate_cancels_seen - from,
+             $size(
+                 PASSED_KEPT_SETS
+             ) + 1
+             ));
+  walker_check_order(name, from, 0);
+  if (remark_cancels(PASSED_CLEAR_SESSION, id) != 1)
+    tb_error($sformatf(
+             "%s: %0d gate cancels of the written entry, expected the one before the WRITE",
+             name,
+             remark_cancels(
+                 PASSED_CLEAR_SESSION, id
+             )
+             ));
+  for (int unsigned index = first_cancel; index < rate_cancel_valid.size(); index++)
+    if (rate_cancel_keys[index][COID_WIDTH+:SESSION_FIELD_WIDTH] != PASSED_CLEAR_SESSION ||
+        rate_cancel_keys[index][COID_WIDTH-1:0] != id)
+      last_kept_valid = rate_cancel_valid[index];
+  table_read(TABLE_OPEN_ORDER, PASSED_CLEAR_SET, image, resp, way);
+  entry = image[ORDER_ENTRY_WIDTH-1:0];
+  if (!entry.valid || entry.client_order_id != id || entry.cancel_requested || entry.cancel_pending)
+    tb_error($sformatf("%s: written entry marked after the session clear: %0h", name, image));
+  tb_note($sformatf(
+          "%s: clear accepted at slot + %0d, earliest visit of set %0d at slot + %0d, last filler cancel valid at slot + %0d",
+          name,
+          cleared - slot_end,
+          PASSED_CLEAR_SET,
+          earliest_visit - slot_end,
+          last_kept_valid > slot_end ? last_kept_valid - slot_end : 0
+          ));
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(PASSED_KEPT_ACCOUNT));
+  reg_write(REG_KILL_ACCOUNT, 32'd0);
+endtask
+
 task automatic test_walk_write_passed();
   logic [63:0] next_id = 64'd95000;
   logic [63:0] other_id;
@@ -260,6 +379,10 @@ task automatic test_walk_write_passed();
   reg_write(REG_KILL_ACCOUNT, 32'd0);
   wait_cycles(4 * PHASES);
   passed_other("WRITE with no kill bit set", 1'b0, other_id, other_way, other_image);
+
+  // KILL CLEARED AFTER THE WRITE
+  set_enable(1'b1);
+  passed_clear(next_id);
 
   set_enable(1'b1);
   drain();
