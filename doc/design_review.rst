@@ -353,8 +353,11 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - low
      - The specification names the entries that are marked: those whose scope is still killed when a
        visit of their set samples the kill bits.
-     - no test yet (random_mix and random_full clear kill bits during walks but write no open-order
-       row)
+     - top test walk_write_passed (session 1 and account 7 killed, the entry of session 1 and
+       account 3 written back after the walk has passed its set, and the session kill cleared before
+       the earliest visit of that set in the lap from the WRITE's slot, 24 cycles before it on seeds
+       1 and 2: the entry gets no further gate cancel and reads back unmarked, and the account 7
+       entries above the lap's start get theirs)
    * - BK1
      - The loop notes kept the old rule for the account image of a rejected order and for the bucket
        time forwarded from round W+3. An order rejected with GATE_DISABLED at t0 = 4j+2 and an

@@ -192,7 +192,12 @@ Tests
        gets one gate cancel in the first case and two in the others, and STATUS.walking stays 1 for
        a lap after the WRITE's slot and reads 0 by the slot's last cycle + 4V + 20. A WRITE of an
        entry of an account not killed, with another account killed and no walk running, starts a
-       walk of one lap with no gate cancel, and a WRITE with no kill bit set starts no walk
+       walk of one lap with no gate cancel, and a WRITE with no kill bit set starts no walk.
+       Last, an entry killed only through its session is written back after the walk has passed its
+       set, and the session kill is cleared well before the lap from the WRITE's slot comes back to
+       that set while an account kill keeps the walk going. The entry must get no further gate cancel
+       and read back unmarked, the account's entries above the lap's start must get theirs, and
+       STATUS.walking must keep the bounds above
    * - walk_write_settle
      - An entry written back with both cancel flags clear while the walker is held at its set, and
        again after eight idle windows with the next marked set six sets above it, each followed by
