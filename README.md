@@ -158,7 +158,10 @@ the gate-level test are described in [doc/timing.rst](doc/timing.rst).
   the pin while the WRITE waits for its slot. walk_write_passed checks the exact outcome of the
   WRITE before, during and after the visit of its entry's set. A WRITE that is refused after the
   model took it still grants the model's walk its lap, which allows one more return through set 0
-  in the gate cancel order check.
+  in the gate cancel order check. A kill bit cleared after a WRITE has rearmed the walk leaves the
+  model's mark of the written entry open, so the model allows, without requiring, a gate cancel
+  that the gate must not send once the visit of the entry's set comes after the clear.
+  walk_write_passed checks the exact count of that case.
 - The key ownership proofs of the open-order and position tables (make formal) are bounded at 19
   cycles from reset, with small key and value ranges and register WRITEs of invalid rows only. The
   concurrent checker of the same property runs in every top-level test. The walk-end bound is
