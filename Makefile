@@ -14,9 +14,24 @@ slang_define = $(if $(filter FULL,$(1)),,-D ERD_SIZE_$(1))
 
 # Unit testbenches compile without C++ optimization, which saves more build time than their runs
 # lose. Verilator's gate pass is off because it takes over two minutes on the open-order testbench.
+# One C++ file per piece of the model lets make mutants take most of its objects from the cache.
+# The -g0 changes no code. It gives the two precompiled headers different cache keys, because with
+# equal keys a parallel build keeps only one of them and a later build misses on the objects that
+# were compiled against the other.
 VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS) -fno-gate \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS) -fno-gate --output-groups 0 \
+	-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW="-O0 -g0" OPT_GLOBAL=-O0'
+
+# COMPILER CACHE
+# Every Verilator build compiles through one ccache folder under BUILD, so the mutant baselines and
+# rows find the objects of make test. Paths are taken relative to the build's top folder.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 .PHONY: ci lint elab test header-test unit-test top-test synth pnr pnr-row model clean
 
@@ -47,18 +62,29 @@ test: header-test unit-test top-test
 header-test:
 	python3 sw/check_header.py
 
+# Builds take every job in turn and each run goes on in the background, longest run first.
+UNITS := wrappers booth order_table exposure model
+UNIT_ORDER := exposure booth order_table model wrappers
+
 unit-test:
 	@mkdir -p $(BUILD)/unit
-	@pass=0; fail=0; \
-	for unit in wrappers booth order_table exposure model; do \
-	  list=dv/unit/$$unit.f; [ -f $$list ] || { echo "missing $$list"; fail=$$((fail+1)); continue; }; \
+	@rm -f $(BUILD)/unit/*.result
+	@for unit in $(UNIT_ORDER); do \
+	  list=dv/unit/$$unit.f; result=$(BUILD)/unit/$$unit.result; \
+	  [ -f $$list ] || { echo "missing $$list" > $$result; continue; }; \
 	  top=$$(grep -o 'erd_[a-z_]*_\(tb\|selftest\)' $$list | tail -1); \
 	  if $(VERILATOR_SIM) +define+ERD_SIZE_SMALL -Mdir $(BUILD)/unit/$$unit -f $$list --top-module $$top \
-	       > $(BUILD)/unit/$$unit.build.log 2>&1 && \
-	     $(BUILD)/unit/$$unit/V$$top +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/unit/$$unit.log 2>&1 && \
-	     grep -q ' 0 failed' $(BUILD)/unit/$$unit.log; then \
-	    pass=$$((pass+1)); echo "PASS unit $$unit"; \
-	  else fail=$$((fail+1)); echo "FAIL unit $$unit (see $(BUILD)/unit/$$unit*.log)"; fi; \
+	       > $(BUILD)/unit/$$unit.build.log 2>&1; then \
+	    ( if $(BUILD)/unit/$$unit/V$$top +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/unit/$$unit.log 2>&1 && \
+	         grep -q ' 0 failed' $(BUILD)/unit/$$unit.log; then echo "PASS unit $$unit"; \
+	      else echo "FAIL unit $$unit (see $(BUILD)/unit/$$unit*.log)"; fi > $$result ) & \
+	  else echo "FAIL unit $$unit (see $(BUILD)/unit/$$unit*.log)" > $$result; fi; \
+	done; \
+	wait; \
+	pass=0; fail=0; \
+	for unit in $(UNITS); do \
+	  cat $(BUILD)/unit/$$unit.result; \
+	  if grep -q '^PASS' $(BUILD)/unit/$$unit.result; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "unit: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 

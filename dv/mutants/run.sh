@@ -19,7 +19,8 @@ failing='^TEST .* FAILED|^FAIL |ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog|
 # COMPILER CACHE
 # Verilator writes one C++ file per piece of the model (--output-groups 0), so a one-line fault
 # recompiles only the pieces it touches and ccache serves the rest from the unmutated build. Paths
-# are taken relative to each build folder so that the copies share their entries.
+# are taken relative to each build folder so that the copies share their entries. Under make the
+# cache is the one that make test filled, so the baselines compile little or nothing.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
@@ -75,9 +76,12 @@ build() {
   if [ "$suite" = unit ]; then
     list=dv/unit/$test.f
     top=$(grep -o 'erd_[a-z_]*_tb' "$dir/$list" | tail -1)
+    # Same folder depth as make unit-test, whose build then serves this one from the cache
+    mkdir -p "$dir/obj/unit"
     (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT $VERILATOR_SIM +define+ERD_SIZE_SMALL \
-      --output-groups 0 -Mdir obj -f $list --top-module $top -o simulator") > "$dir/build.log" 2>&1 \
+      -Mdir obj/unit/$test -f $list --top-module $top -o simulator") > "$dir/build.log" 2>&1 \
       || status=$?
+    [ "$status" -ne 0 ] || mv "$dir/obj/unit/$test/simulator" "$dir/obj/simulator"
   else
     mkdir -p "$dir/obj/tb"
     (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD} $TOP_FLAGS") \
