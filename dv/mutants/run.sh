@@ -30,17 +30,6 @@ else
   echo "note: ccache not found, every row compiles in full"
 fi
 
-# TOP-LEVEL BUILD FLAGS
-# The baseline and every top-level row build alike, with these additions to the test build:
-# - No life pass, which takes about 90 of the 115 s that Verilator spends on the testbench.
-# - No gate, DFG or localize pass, so that a one-line fault does not add or drop a member of the
-#   model's class. Every object includes that header, and a change to it misses the whole cache.
-# - A -g0 in OPT_SLOW, which changes no code, so that the two precompiled headers differ in their
-#   cache key. With equal keys the parallel baseline build compiles both at once, only one is kept,
-#   and every row then misses on the objects built against the other.
-TOP_FLAGS="--output-groups 0 -fno-life -fno-life-post -fno-gate -fno-dfg -fno-localize"
-TOP_FLAGS+=" -MAKEFLAGS 'OPT_SLOW=\"-O0 -g0\"'"
-
 rows() {
   grep -P '^m[0-9]+\t' "$table"
 }
@@ -84,7 +73,7 @@ build() {
     [ "$status" -ne 0 ] || mv "$dir/obj/unit/$test/simulator" "$dir/obj/simulator"
   else
     mkdir -p "$dir/obj/tb"
-    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD} $TOP_FLAGS") \
+    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD}") \
       > "$dir/build.log" 2>&1 || status=$?
     [ "$status" -ne 0 ] || mv "$dir/obj/tb/Verd_tb_top" "$dir/obj/simulator"
   fi

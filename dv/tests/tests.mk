@@ -8,17 +8,26 @@ RUN_ARGS := +verilator+rand+reset+2
 
 RUNS_DIR := $(TB_DIR)/runs
 
+# The test list runs once, on a build with line and cover-point coverage, and each passing run
+# leaves its data in RUNS_DIR for dv/tests/coverage.mk.
+COVERAGE_FLAGS := --coverage-line --coverage-user
+
+# The top-level mutant rows of dv/mutants/run.sh build alike, so that this build fills the compiler
+# cache for them. A one-line fault then recompiles only the C++ files it touches:
+# - One C++ file per piece of the model.
+# - No life pass, which takes most of the time that Verilator spends on the testbench.
+# - No gate, DFG or localize pass, so that a one-line fault does not add or drop a member of the
+#   model's class. Every object includes that header, and a change to it misses the whole cache.
+# - A -g0 in OPT_SLOW, which changes no code, so that the two precompiled headers differ in their
+#   cache key. With equal keys a parallel build compiles both at once, only one is kept, and every
+#   later build then misses on the objects built against the other.
+# The tests are tasks of one initial block, which Verilator emits as one very large coroutine. It
+# takes about ten minutes to compile with optimization and under a minute without.
 TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -j $(JOBS) +define+ERD_SIZE_SMALL \
 	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f -Mdir $(TB_DIR) -o Verd_tb_top \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-
-# The test list runs once, on a build with line and cover-point coverage, and each passing run
-# leaves its data in RUNS_DIR for dv/tests/coverage.mk. The mutant rows build without it.
-COVERAGE_FLAGS := --coverage-line --coverage-user
-
-# The tests are tasks of one initial block, which Verilator emits as one very large coroutine. It
-# takes about ten minutes to compile with optimization and under a minute without.
+	$(COVERAGE_FLAGS) --output-groups 0 -fno-life -fno-life-post -fno-gate -fno-dfg -fno-localize \
+	-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW="-O0 -g0" OPT_GLOBAL=-O0'
 
 .PHONY: all
 
@@ -30,7 +39,7 @@ all:
 	@mkdir -p $(TB_DIR)
 	@rm -rf $(RUNS_DIR)
 	@mkdir -p $(RUNS_DIR)
-	@if $(TB_BUILD) $(COVERAGE_FLAGS) > $(TB_DIR)/build.log 2>&1; then built=1; \
+	@if $(TB_BUILD) > $(TB_DIR)/build.log 2>&1; then built=1; \
 	else built=0; echo "FAIL build (see $(TB_DIR)/build.log)"; fi; \
 	rm -f $(TB_DIR)/*.status; \
 	if [ $$built -eq 1 ]; then \
