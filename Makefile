@@ -33,9 +33,16 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: ci lint elab test header-test unit-test top-test synth pnr pnr-row model clean
+.PHONY: ci static lint elab test header-test unit-test top-test synth pnr pnr-row model clean
 
-ci: lint elab test formal coverage mutants
+# Lint, elaboration and the proofs mostly run on one core each, so make ci runs them beside the
+# test builds, two targets at a time with the longest first. Coverage reads the runs of top-test.
+ci:
+	@$(MAKE) --no-print-directory -j 2 -O top-test unit-test static header-test formal
+	@$(MAKE) --no-print-directory -j 2 -O coverage-report mutants
+
+static:
+	@$(MAKE) --no-print-directory -j $(JOBS) -O lint elab
 
 # LINT
 lint: $(addprefix lint-,$(SIZES))
@@ -92,9 +99,12 @@ top-test:
 	@$(MAKE) --no-print-directory -f dv/tests/tests.mk BUILD=$(BUILD) JOBS=$(JOBS)
 
 # COVERAGE
-.PHONY: coverage
+.PHONY: coverage coverage-report
 # Reports the data of the top-level runs, so make ci runs the test list once for both.
 coverage: top-test
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
 	@$(MAKE) --no-print-directory -f dv/tests/coverage.mk BUILD=$(BUILD)
 
 # MUTANTS
