@@ -36,10 +36,11 @@ endif
 .PHONY: ci static lint elab test header-test unit-test top-test synth pnr pnr-row model clean
 
 # Lint, elaboration and the proofs mostly run on one core each, so make ci runs them beside the
-# test builds, two targets at a time with the longest first. Coverage reads the runs of top-test.
+# test builds, longest first. Coverage reads the runs of top-test. Verilator builds started under
+# make share its job slots, so the slots are JOBS and not two.
 ci:
-	@$(MAKE) --no-print-directory -j 2 -O top-test unit-test static header-test formal
-	@$(MAKE) --no-print-directory -j 2 -O coverage-report mutants
+	@$(MAKE) --no-print-directory -j $(JOBS) -O top-test unit-test static header-test formal
+	@$(MAKE) --no-print-directory -j $(JOBS) -O coverage-report mutants
 
 static:
 	@$(MAKE) --no-print-directory -j $(JOBS) -O lint elab
