@@ -19,7 +19,8 @@ failing='^TEST .* FAILED|^FAIL |ERROR|%Error|%Fatal|[Aa]ssert|time-out|watchdog|
 # COMPILER CACHE
 # Verilator writes one C++ file per piece of the model (--output-groups 0), so a one-line fault
 # recompiles only the pieces it touches and ccache serves the rest from the unmutated build. Paths
-# are taken relative to each build folder so that the copies share their entries.
+# are taken relative to each build folder so that the copies share their entries. Under make the
+# cache is the one that make test filled, so the baselines compile little or nothing.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
@@ -28,17 +29,6 @@ if command -v ccache > /dev/null; then
 else
   echo "note: ccache not found, every row compiles in full"
 fi
-
-# TOP-LEVEL BUILD FLAGS
-# The baseline and every top-level row build alike, with these additions to the test build:
-# - No life pass, which takes about 90 of the 115 s that Verilator spends on the testbench.
-# - No gate, DFG or localize pass, so that a one-line fault does not add or drop a member of the
-#   model's class. Every object includes that header, and a change to it misses the whole cache.
-# - A -g0 in OPT_SLOW, which changes no code, so that the two precompiled headers differ in their
-#   cache key. With equal keys the parallel baseline build compiles both at once, only one is kept,
-#   and every row then misses on the objects built against the other.
-TOP_FLAGS="--output-groups 0 -fno-life -fno-life-post -fno-gate -fno-dfg -fno-localize"
-TOP_FLAGS+=" -MAKEFLAGS 'OPT_SLOW=\"-O0 -g0\"'"
 
 rows() {
   grep -P '^m[0-9]+\t' "$table"
@@ -75,12 +65,15 @@ build() {
   if [ "$suite" = unit ]; then
     list=dv/unit/$test.f
     top=$(grep -o 'erd_[a-z_]*_tb' "$dir/$list" | tail -1)
+    # Same folder depth as make unit-test, whose build then serves this one from the cache
+    mkdir -p "$dir/obj/unit"
     (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT $VERILATOR_SIM +define+ERD_SIZE_SMALL \
-      --output-groups 0 -Mdir obj -f $list --top-module $top -o simulator") > "$dir/build.log" 2>&1 \
+      -Mdir obj/unit/$test -f $list --top-module $top -o simulator") > "$dir/build.log" 2>&1 \
       || status=$?
+    [ "$status" -ne 0 ] || mv "$dir/obj/unit/$test/simulator" "$dir/obj/simulator"
   else
     mkdir -p "$dir/obj/tb"
-    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD} $TOP_FLAGS") \
+    (cd "$dir" && eval "CCACHE_BASEDIR=$dir timeout $BUILD_LIMIT ${TB_BUILD_WIDE:-$TB_BUILD}") \
       > "$dir/build.log" 2>&1 || status=$?
     [ "$status" -ne 0 ] || mv "$dir/obj/tb/Verd_tb_top" "$dir/obj/simulator"
   fi
