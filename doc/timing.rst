@@ -3,7 +3,8 @@ Timing after synthesis
 
 Erdre-PTR runs on one clock, ``clk``, at 425 MHz (2,353 ps) on ASAP7. We synthesize the full-size
 gate with the stock OpenROAD flow scripts and time the netlist with OpenSTA at the slow corner,
-before any placement. The figures in this note were measured by ``make synth`` on commit 92260fe.
+before any placement. The figures in this note were measured by ``make synth`` on commit e4532a7,
+unless a figure names another commit.
 The "before" columns come from the first synthesis of the gate (commit 95a41ab), which applied the
 two events of a window one after the other in two-cycle sub-slots and drove every macro of a table
 from one net.
@@ -44,8 +45,9 @@ every data path as synthesized.
 Result
 ------
 
-Every endpoint meets setup at the slow corner. The worst slack is +253.8 ps over 142,948
-endpoints.
+Every endpoint meets setup at the slow corner. The worst slack is +248.2 ps over 143,630
+endpoints. The run took 36 minutes of wall time with the flow's ``NUM_CORES`` at four and peaked at
+2.44 GB.
 
 .. list-table:: Worst endpoint per unit, ``make synth``, slow corner
    :header-rows: 1
@@ -57,47 +59,47 @@ endpoints.
      - Worst endpoint after
    * - ``u_order_table``
      - -15,731.8
-     - 253.8
-     - ``u_report_proc.release_l2[61]``, from ``ingress_all_order_w4[61]``
+     - 248.2
+     - ``u_report_proc.release_l2[58]``, from ``ingress_all_order_w4[135]``
    * - ``u_exposure``
      - -3,481.8
      - 448.2
      - ``short_over_q``, from ``u_order_table.u_report_proc.reservation_reject_l2[0]``
    * - ``u_rate_kill``
      - 640.6
-     - 839.4
-     - ``u_token_buckets.elapsed_q[38]``
+     - 752.2
+     - ``u_token_buckets.elapsed_q[38]``, from ``ingress_all_order_w3[78]``
    * - top-level outputs
      - 928.1
      - 929.7
      - ``m_egress_tuser[0]``
    * - ``u_regs``
      - 653.5
-     - 1,051.8
+     - 1,077.0
      - ``table_error_q``, from ``s_report_tvalid``
    * - ``u_notional_mul``
      - 510.5
      - 1,079.9
      - ``scaled_bps_w2[38]``
-   * - ``u_ref_tables``
-     - -4,382.8
-     - 1,102.6
-     - ``g_bank[0].u_staging_bank.fill_count[3]``
    * - ``u_audit``
      - 1,167.1
      - 1,114.9
      - ``u_counters.drop_count_q[31]``
+   * - ``u_ref_tables``
+     - -4,382.8
+     - 1,136.4
+     - ``g_bank[0].u_staging_bank.fill_count[3]``
    * - ``u_ingress``
      - 1,123.4
-     - 1,224.1
+     - 1,231.5
      - ``u_egress_skid.u_skid.entry_q[3777]``
    * - ``u_check_eval``
      - 1,586.6
-     - 1,589.2
+     - 1,588.6
      - ``u_verdict_wheel.verdict_client_order_id[24]``
    * - ``u_ref_price``
      - -683.9
-     - 1,651.3
+     - 1,655.5
      - ``u_price_ram`` request stage, ``tile_write_data[100]``
    * - ``u_reset_sync``
      - 2,223.8
@@ -106,19 +108,17 @@ endpoints.
 
 ``u_report_proc`` is no longer a unit of its own. It sits inside ``u_order_table``.
 
-The worst path is inside the round. A compare on bit 61 of the order lane record of W+4 feeds an
-enable in ``u_apply``, which fans out through a tree of six buffers to the fill release rows of
-``u_report_proc.release_l2`` (+253.8 ps). The worst paths of round W+3
-compare a lane's set index with the history entries, choose the youngest hit per way and load
-``early_first_entry_q`` (+298.8 ps) and ``early_second_entry_q`` (+340.1 ps). The position sums and
-compare of L2 load ``u_exposure.short_over_q`` at +448.2 ps.
+The worst path is inside the round. It starts at bit 135 of the order lane record of W+4 and ends
+at the fill release rows of ``u_report_proc.release_l2`` (+248.2 ps). The worst paths of round W+3 compare a lane's set index with the history entries,
+choose the youngest hit per way and load ``early_first_entry_q`` (+300.2 ps) and
+``early_second_entry_q`` (+337.2 ps). The position sums and compare of L2 load
+``u_exposure.short_over_q`` at +448.2 ps.
 
-The walker that takes one set per idle report window changed the order table after this synthesis
-(a visit marks only a way whose row it holds, the count of markable ways left and the drop of stale
-visits). ``make synth`` was not run again. ``make -C syn unit-timing-erd_order_table UNIT_SIZE=PNR``
-on the changed table meets setup at every one of its 21,919 endpoints, with a worst slack of
-+306.0 ps from ``first_entry_q`` to ``otable_expo_order_reservation_l2``. That run maps the unit
-alone with an ideal clock, so paths that cross units are not seen there.
+This run includes the walker that takes one set per idle report window, its rearm by an open-order
+WRITE and the bucket rule for orders rejected with GATE_DISABLED. The rearm adds one term to the
+walker's restart from the report slot, and ``u_rate_kill`` went from +839.4 to +752.2 ps at a
+bucket path that the change does not touch. The run before it, on commit 92260fe, gave +253.8 ps
+over 142,948 endpoints.
 
 Attempts
 --------
@@ -155,9 +155,11 @@ meet timing with the margins above.
 Size of the full build
 ----------------------
 
-``make synth`` maps the full gate to 662,615 standard cells, 76,404 of them flops, and 739 macros
-(592 ``fakeram7_2048x39`` and 147 ``fakeram7_256x256``, unchanged). The first synthesis had 534,615
-cells and 58,221 flops, so the gate is 24% larger in cells and 31% in flops. The shared table banks
+``make synth`` maps the full gate to 666,153 standard cells, 77,086 of them flops, and 739 macros
+(592 ``fakeram7_2048x39`` and 147 ``fakeram7_256x256``, unchanged). The per-unit table below is
+from the run on commit 92260fe (662,615 cells and 76,404 flops), before the walker change. The
+first synthesis had 534,615 cells and 58,221 flops, so the gate is 25% larger in cells and 32% in
+flops. The shared table banks
 added about 3,300 cells against commit d692499 (659,325), because the hierarchical flow no longer
 optimizes the slot mux together with the table around it.
 
