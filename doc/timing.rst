@@ -497,7 +497,105 @@ The units are laid out in turn with::
       make pnr TOP=$top; make pnr-row TOP=$top
     done
 
-None of these unit layouts has been run yet.
+Unit layouts
+------------
+
+We ran ``make pnr TOP=<module>`` on a clone of commit 214feef, one top at a time on four threads
+(cores 4 to 7) beside the other builds of the machine, and ``make pnr-row TOP=<module>`` after
+each. The rows below are its output. A figure marked with a step comes from that step, because the
+run stopped before the final report.
+
+.. list-table:: Unit layouts at 4,096 entries, commit 214feef
+   :header-rows: 1
+   :widths: 14 14 8 6 5 6 7 6 7 5 6 8 8
+
+   * - Top
+     - Reached
+     - Cells
+     - Flops
+     - Macros
+     - Util.
+     - WC setup WNS (ps)
+     - WC setup TNS (ps)
+     - BC hold WNS (ps)
+     - Router DRC
+     - Unrouted nets
+     - Run time
+     - Peak memory
+   * - ``erd_ref_price``
+     - detailed placement, clock tree failed (RSZ-0060)
+     - 17,354 (place)
+     - 496 (synthesis)
+     - 6 (place)
+     - 20.5% (place)
+     - 963.7 (place)
+     - 0.0 (place)
+     - 7.1 (place)
+     - not reached
+     - not reached
+     - 0:13:09 so far
+     - 0.9 GB so far
+   * - ``erd_check_eval``
+     - detailed placement, clock tree failed (RSZ-0060)
+     - 9,801 (place)
+     - 1,427 (synthesis)
+     - 0 (place)
+     - 10.8% (place)
+     - 619.0 (place)
+     - 0.0 (place)
+     - 31.1 (place)
+     - not reached
+     - not reached
+     - 0:15:34 so far
+     - 0.5 GB so far
+
+The cell counts after placement include the tap cells and the buffers that placement adds to a die
+sized for the port bits. Wall time of the whole ``make pnr`` was 13:58 for ``erd_ref_price`` and
+16:38 for ``erd_check_eval``, at a peak of 0.97 GB and 0.56 GB (``/usr/bin/time``).
+
+Hold at the ports of a unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both tops with flops stop in the clock tree step with ``RSZ-0060`` (maximum buffer count reached),
+after hold repair has inserted 3,497 buffers in ``erd_ref_price`` and 2,000 in ``erd_check_eval``.
+Every setup path meets timing there, and hold met at +7.1 ps and +31.1 ps before the clock tree.
+
+The hold violations are on the paths from the input ports. The clock tree of ``erd_ref_price``
+has an insertion delay from 250 ps at a flop to 510 ps at a macro at WC (444 ps at the worst hold
+endpoint), while ``syn/constraint.sdc`` launches every input 20 ps after the ideal clock edge. We repeated the clock tree step of ``erd_ref_price`` on its placed database, without hold
+repair, and timed it with OpenSTA:
+
+.. list-table:: Worst hold paths of ``erd_ref_price`` after the clock tree, before repair
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Path
+     - Check
+     - WC (ps)
+     - BC (ps)
+   * - ``rst_n`` to ``command_pending_q``
+     - removal
+     - -423.3
+     - -309.9
+   * - ``ingress_price_beat_q[23]`` to ``arriving_instrument_q[7]``
+     - hold
+     - -373.4
+     - -286.0
+
+So 581 endpoints of ``erd_ref_price`` and 1,284 of ``erd_check_eval`` need several hundred ps of
+delay each, which is past the flow's buffer limit. In the gate these ports are driven by flops on
+the same clock tree, whose launch is just as late, so the violations belong to the unit's port
+model and not to the RTL. No RTL path has failed.
+
+A unit top with flops can only meet hold when its port delays are referenced to the clock's
+insertion delay, for example through a virtual clock for the ports with a latency per corner taken
+from the clock tree. That is a change to ``syn/constraint.sdc`` and has not been made. With 250 ps
+of latency on such a clock, the same check of ``erd_ref_price`` gives -123 ps at WC and -60 ps at
+BC, so one figure does not fit both corners. The same check shows a second, smaller effect: the
+flow builds a separate tree for the six macros, and the write data flops of ``u_price_ram`` miss
+hold at the macro pins by up to 56 ps at BC. The flow's normal hold repair can fix that.
+
+The combinational tops have no clock tree, so the port model does not affect them.
 
 Gate layout
 -----------
