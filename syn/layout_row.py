@@ -127,6 +127,15 @@ def synth_figures(run):
     return int(cells.group(1)) - macros, flops, macros
 
 
+def final_flops(run, values):
+    key = "design__instance__count__class:sequential_cell"
+    # The report lists only the cell classes that occur, so a design without flops has no such key
+    if values is not None and key not in values and any(
+            name.startswith("design__instance__count__class:") for name in values):
+        return 0
+    return run.metric("6_report", values, key)
+
+
 def format_count(value):
     return f"{value:,}" if isinstance(value, int) else str(value)
 
@@ -174,7 +183,7 @@ def summarize(run, nickname):
         setup_tns = mark(format_slack(run.metric(area_step, values, "timing__setup__tns__corner:WC")), area_step)
         hold_ws = mark(format_slack(run.metric(area_step, values, "timing__hold__ws__corner:BC")), area_step)
         if area_step == "6_report":
-            flops = mark(format_count(run.metric(area_step, values, "design__instance__count__class:sequential_cell")), area_step)
+            flops = mark(format_count(final_flops(run, values)), area_step)
 
     drc = unrouted = NOT_REACHED
     if states["5_2_route"][0] == "done" or states["5_2_route"][0].startswith("failed"):
