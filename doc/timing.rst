@@ -548,10 +548,28 @@ run stopped before the final report.
      - not reached
      - 0:15:34 so far
      - 0.5 GB so far
+   * - ``erd_bucket_update``
+     - all steps
+     - 1,670
+     - 0
+     - 0
+     - 22.4%
+     - 185.8
+     - 0.0
+     - 73.3
+     - 0
+     - 0
+     - 0:10:59
+     - 1.8 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
-sized for the port bits. Wall time of the whole ``make pnr`` was 13:58 for ``erd_ref_price`` and
-16:38 for ``erd_check_eval``, at a peak of 0.97 GB and 0.56 GB (``/usr/bin/time``).
+sized for the port bits. The run time of a row is the sum of the flow's step logs. Wall time of the
+whole ``make pnr`` under ``/usr/bin/time`` was 13:58 for ``erd_ref_price``, 16:38 for
+``erd_check_eval`` and 12:46 for ``erd_bucket_update``, at a peak of 0.97 GB, 0.56 GB and 1.9 GB.
+
+``erd_bucket_update`` is routed with every net, no router DRC violation, +185.8 ps of setup slack at
+WC and +73.3 ps of hold slack at BC. It is combinational, so its setup figure is the margin of its
+logic within the 941 ps left between the input and output delays.
 
 Hold at the ports of a unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
