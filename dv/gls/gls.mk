@@ -11,14 +11,23 @@ CELLS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 FLOW_NETLIST := $(BUILD)/syn/results/asap7/erd_gate_PNR/base/1_2_yosys.v
 GLS_NETLIST = $(if $(NETLIST),$(NETLIST),$(FLOW_NETLIST))
 
-# Scoreboard tests on the netlist, as name:seed
+# Scoreboard tests on the netlist, as name:seed. Each run's watchdog bound is its row's in
+# dv/tests/test_list plus the 3,840 cycles by which init at 4,096 instruments outlasts init at 256.
 GLS_TESTS ?= smoke:1
+GLS_INIT_CYCLES := 3840
 
 # The cell models carry timing checks and path delays that a zero-delay run does not use, and the
 # netlist leaves many bits of its wires unused, so lint and specify warnings are off.
-GLS_VERILATOR := verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	--timescale 1ns/1ps --x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS) \
+GLS_VERILATOR := verilator --main --exe --timing --hierarchical -Wno-fatal -Wno-lint -Wno-style \
+	-Wno-SPECIFYIGN --timescale 1ns/1ps --x-initial unique --x-assign unique -j $(JOBS) \
 	+define+ERD_SIZE_PNR -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Verilating the whole netlist at once takes more memory than the machine has. Every module of at
+# least GLS_HIER_CELLS cells, counting the smaller modules inside it, is verilated as a block of its
+# own instead. Verilator runs the blocks one at a time, because its generated make file lists each
+# block's outputs as separate targets that parallel jobs would build twice. dv/gls/build_blocks.sh
+# compiles each block beside the verilation of the next.
+GLS_HIER_CELLS ?= 10000
 
 TIME := /usr/bin/time -v
 
@@ -59,15 +68,22 @@ reset:
 sim:
 	@mkdir -p $(GLS_DIR)/sim
 	@sed '/checkers/d' dv/tb/tb.f > $(GLS_DIR)/sim/tb.f
-	@if ! $(TIME) $(GLS_VERILATOR) rtl/erd_pkg.sv $(GLS_NETLIST) $(CELLS) -f dv/models/models.f \
-	      -f $(GLS_DIR)/sim/tb.f \
+	@if ! python3 dv/gls/hier_blocks.py --min-cells $(GLS_HIER_CELLS) $(GLS_NETLIST) \
+	      > $(GLS_DIR)/sim/blocks.vlt 2> $(GLS_DIR)/sim/blocks.log; then \
+	  echo "FAIL gls blocks (see $(GLS_DIR)/sim/blocks.log)"; exit 1; fi
+	@if ! $(TIME) dv/gls/build_blocks.sh $(GLS_DIR)/sim/obj $(JOBS) \
+	      $(GLS_VERILATOR) --build-jobs 1 $(GLS_DIR)/sim/blocks.vlt rtl/erd_pkg.sv \
+	      $(GLS_NETLIST) $(CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
 	      -Mdir $(GLS_DIR)/sim/obj -o Verd_tb_top > $(GLS_DIR)/sim/build.log 2>&1; then \
 	  echo "FAIL gls build (see $(GLS_DIR)/sim/build.log)"; exit 1; fi
 	@fail=0; \
 	for run in $(GLS_TESTS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; log=$(GLS_DIR)/sim/$$name.$$seed.log; \
-	  if $(TIME) $(GLS_DIR)/sim/obj/Verd_tb_top +TEST=$$name +verilator+rand+reset+2 \
-	       +verilator+seed+$$seed > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log; then \
+	  bound=$$(awk -v name=$$name -v seed=$$seed '$$1 == name && $$2 == seed && $$3 ~ /^[1-9][0-9]*$$/ \
+	    {print $$3 + $(GLS_INIT_CYCLES)}' dv/tests/test_list); \
+	  if [ -z "$$bound" ]; then fail=$$((fail+1)); echo "FAIL gls $$name $$seed (no bound in dv/tests/test_list)"; \
+	  elif $(TIME) $(GLS_DIR)/sim/obj/Verd_tb_top +TEST=$$name +verilator+rand+reset+2 \
+	       +verilator+seed+$$seed +TIMEOUT=$$bound > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log; then \
 	    echo "PASS gls $$name $$seed"; \
 	  else fail=$$((fail+1)); echo "FAIL gls $$name $$seed (see $$log)"; fi; \
 	done; \
