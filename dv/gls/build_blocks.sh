@@ -7,6 +7,29 @@ shift 2
 optimize=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 compile_jobs=$((jobs > 1 ? jobs - 1 : 1))
 
+# PLAN
+# The first Verilator run reads the whole netlist to plan the blocks, then holds that memory (over
+# 6 GB for the gate) while its make file verilates them. It is stopped once the make file has
+# started, and the make file is run here instead.
+rm -rf "$obj"
+"$@" &
+planner=$!
+while kill -0 "$planner" 2> /dev/null && ! pgrep -f "hier_verilation" -P "$(pgrep -d, -P "$planner")" > /dev/null 2>&1; do
+  sleep 1
+done
+if ! kill -0 "$planner" 2> /dev/null; then
+  wait "$planner" || { echo "FAIL plan"; exit 1; }
+fi
+kill_tree() {
+  local child
+  for child in $(pgrep -P "$1"); do kill_tree "$child"; done
+  kill "$1" 2> /dev/null
+}
+kill_tree "$planner"
+wait "$planner" 2> /dev/null
+top_make=$(basename "$(ls "$obj"/*_hier.mk | head -n 1)")
+find "$obj" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
+
 # BLOCKS
 # Verilator verilates the hierarchical blocks one at a time, so each block's C++ is compiled on the
 # other jobs as soon as its own verilation has ended.
@@ -27,18 +50,16 @@ compile_ready() {
   done
 }
 
-rm -f "$obj"/V*/.compiled
-"$@" &
-verilator_pid=$!
+make -C "$obj" -f "$top_make" -j 1 "${optimize[@]}" hier_verilation &
+verilation=$!
 status=0
-while kill -0 "$verilator_pid" 2> /dev/null; do
+while kill -0 "$verilation" 2> /dev/null; do
   compile_ready || status=1
   sleep 10
 done
-wait "$verilator_pid" || { echo "FAIL verilate"; exit 1; }
+wait "$verilation" || { echo "FAIL verilate"; exit 1; }
 compile_ready || status=1
 [ "$status" -eq 0 ] || exit 1
 
 # TOP LEVEL
-top_make=$(ls "$obj"/*_hier.mk | head -n 1)
-make -C "$obj" -f "$(basename "$top_make")" -j "$jobs" "${optimize[@]}" hier_build
+make -C "$obj" -f "$top_make" -j "$jobs" "${optimize[@]}" hier_build

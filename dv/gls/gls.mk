@@ -24,9 +24,11 @@ GLS_VERILATOR := verilator --main --exe --timing --hierarchical -Wno-fatal -Wno-
 
 # Verilating the whole netlist at once takes more memory than the machine has. Every module of at
 # least GLS_HIER_CELLS cells, counting the smaller modules inside it, is verilated as a block of its
-# own instead. Verilator runs the blocks one at a time, because its generated make file lists each
-# block's outputs as separate targets that parallel jobs would build twice. dv/gls/build_blocks.sh
-# compiles each block beside the verilation of the next.
+# own instead. The netlist is split into one file per module, under a plain name, and read as a
+# library, because a block run that reads the whole netlist takes over 4 GB for parsing alone.
+# Verilator runs the blocks one at a time, because its generated make file lists each block's
+# outputs as separate targets that parallel jobs would build twice. dv/gls/build_blocks.sh compiles
+# each block beside the verilation of the next.
 GLS_HIER_CELLS ?= 10000
 
 TIME := /usr/bin/time -v
@@ -68,12 +70,13 @@ reset:
 sim:
 	@mkdir -p $(GLS_DIR)/sim
 	@sed '/checkers/d' dv/tb/tb.f > $(GLS_DIR)/sim/tb.f
-	@if ! python3 dv/gls/hier_blocks.py --min-cells $(GLS_HIER_CELLS) $(GLS_NETLIST) \
-	      > $(GLS_DIR)/sim/blocks.vlt 2> $(GLS_DIR)/sim/blocks.log; then \
+	@rm -rf $(GLS_DIR)/sim/netlist
+	@if ! python3 dv/gls/hier_blocks.py --min-cells $(GLS_HIER_CELLS) --split $(GLS_DIR)/sim/netlist \
+	      $(GLS_NETLIST) > $(GLS_DIR)/sim/blocks.vlt 2> $(GLS_DIR)/sim/blocks.log; then \
 	  echo "FAIL gls blocks (see $(GLS_DIR)/sim/blocks.log)"; exit 1; fi
 	@if ! $(TIME) dv/gls/build_blocks.sh $(GLS_DIR)/sim/obj $(JOBS) \
 	      $(GLS_VERILATOR) --build-jobs 1 $(GLS_DIR)/sim/blocks.vlt rtl/erd_pkg.sv \
-	      $(GLS_NETLIST) $(CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
+	      -y $(GLS_DIR)/sim/netlist +libext+.v $(CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
 	      -Mdir $(GLS_DIR)/sim/obj -o Verd_tb_top > $(GLS_DIR)/sim/build.log 2>&1; then \
 	  echo "FAIL gls build (see $(GLS_DIR)/sim/build.log)"; exit 1; fi
 	@fail=0; \
