@@ -3,7 +3,8 @@ set -u -o pipefail
 
 obj=$1
 jobs=$2
-shift 2
+top_only=$3
+shift 3
 optimize=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 compile_jobs=$((jobs > 1 ? jobs - 1 : 1))
 
@@ -28,7 +29,15 @@ kill_tree() {
 kill_tree "$planner"
 wait "$planner" 2> /dev/null
 top_make=$(basename "$(ls "$obj"/*_hier.mk | head -n 1)")
+top_args=${top_make%_hier.mk}__hierMkArgs.f
 find "$obj" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
+
+# Every block run would read the testbench and reference model too, which costs about 4 GB and a
+# minute each, so the files listed in the top-only list are kept for the top level.
+for args in "$obj"/*__hierMkArgs.f; do
+  [ "$(basename "$args")" = "$top_args" ] && continue
+  grep -vxF -f "$top_only" "$args" > "$args.blocks" && mv "$args.blocks" "$args"
+done
 
 # BLOCKS
 # Verilator verilates the hierarchical blocks one at a time, so each block's C++ is compiled on the

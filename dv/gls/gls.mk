@@ -70,11 +70,12 @@ reset:
 sim:
 	@mkdir -p $(GLS_DIR)/sim
 	@sed '/checkers/d' dv/tb/tb.f > $(GLS_DIR)/sim/tb.f
+	@grep -v '^[-+]' $(GLS_DIR)/sim/tb.f > $(GLS_DIR)/sim/top_only.txt
 	@rm -rf $(GLS_DIR)/sim/netlist
 	@if ! python3 dv/gls/hier_blocks.py --min-cells $(GLS_HIER_CELLS) --split $(GLS_DIR)/sim/netlist \
 	      $(GLS_NETLIST) > $(GLS_DIR)/sim/blocks.vlt 2> $(GLS_DIR)/sim/blocks.log; then \
 	  echo "FAIL gls blocks (see $(GLS_DIR)/sim/blocks.log)"; exit 1; fi
-	@if ! $(TIME) dv/gls/build_blocks.sh $(GLS_DIR)/sim/obj $(JOBS) \
+	@if ! $(TIME) dv/gls/build_blocks.sh $(GLS_DIR)/sim/obj $(JOBS) $(GLS_DIR)/sim/top_only.txt \
 	      $(GLS_VERILATOR) --build-jobs 1 $(GLS_DIR)/sim/blocks.vlt rtl/erd_pkg.sv \
 	      -y $(GLS_DIR)/sim/netlist +libext+.v $(CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
 	      -Mdir $(GLS_DIR)/sim/obj -o Verd_tb_top > $(GLS_DIR)/sim/build.log 2>&1; then \
