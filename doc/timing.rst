@@ -670,14 +670,53 @@ and has two parts:
   and reads STATUS until init is done. Every response and STATUS bits 3 to 0 must be known.
 * The scoreboard tests (``GLS_TESTS``, by default ``smoke`` on seed 1) run the top-level testbench
   and reference model in Verilator, built at ``ERD_SIZE_PNR`` around the netlist. The bound
-  checkers are left out, because they look into RTL modules that the netlist no longer has.
+  checkers are left out, because they look into RTL modules that the netlist no longer has. Each
+  run's watchdog bound is its row's in ``dv/tests/test_list`` plus 3,840 cycles, because init at
+  4,096 instruments takes that much longer than at 256.
 
-We measured the netlist of the synthesis step of ``make pnr`` on commit d1965cf, given to each part
-through ``NETLIST``. It has 602,631 standard cells, 62,633 of them flops, and 89 macros (83
-``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The machine was shared with the layout and with
+A Verilator build of the whole netlist in one run does not fit the machine, so the scoreboard build
+is hierarchical:
+
+* ``dv/gls/hier_blocks.py`` writes every module of the netlist to a file of its own, under a plain
+  name, and marks as a hierarchical block every module that holds at least ``GLS_HIER_CELLS``
+  (10,000) cells together with its smaller children. The gate at 4,096 entries gives 26 blocks of
+  10,835 to 56,138 cells, and 12,252 cells stay with the top level.
+* ``dv/gls/build_blocks.sh`` runs Verilator once to plan the blocks and stops it when its make file
+  starts, because that run holds the whole netlist (6.2 GB). It then verilates the blocks one at a
+  time from the make file, with the netlist read as a library and without the testbench files, and
+  compiles each block on the other jobs while the next one is verilated. The top level, with the
+  testbench and model, is verilated and built last.
+* The C++ is compiled without optimization.
+
+The blocks have to be verilated one at a time, because Verilator's generated make file lists each
+block's outputs as two targets, and parallel jobs verilate the block twice. A block run that reads
+the whole netlist took over 4 GB for parsing alone, and one that also reads the testbench and
+reference model takes about 4 GB and a minute more than the 0.3 GB and 19 s of a 10,835-cell block
+without them.
+
+The scoreboard part was run on the netlist of ``make -C syn synth-pnr`` on commit 214feef, which took
+55:46 at a peak of 1.95 GB (``/usr/bin/time``) beside other builds. It has 605,717 standard cells,
+63,279 of them flops, and 89 macros. The build of ``make -f dv/gls/gls.mk sim`` with ``JOBS=4``
+verilated the 26 blocks and the top level in 1,507 s of Verilator time, at a peak of 1.85 GB in one
+run (``u_order_table``, 56,138 cells, 216 s), and the top level with the testbench took 181 s at
+1.1 GB. In this run a second compile loop, started by hand beside the script with the same make
+files and flags, compiled 13 of the 26 blocks (``u_ingress`` was compiled by both at once), because
+each block's C++ is one file (one output group, as ``--build-jobs 1`` implies) and the script
+compiles one block at a time.
+
+The build finished in 39:46 at a peak of 6.7 GB, which is the compile of the top level (one C++
+group holding the testbench, the model and the 12,252 cells outside the blocks, at ``-O0``).
+``smoke`` on seed 1 then ran on the netlist for 13 minutes at one core without reaching its pass line
+or any output, and was stopped at the end of the work period, so it has no result. Its output is
+buffered until the run ends, so the cycle it had reached is not known. The same test on the RTL at
+this size ends in cycle 5,214.
+
+The reset check was not run again. We measured it on the netlist of the synthesis step of
+``make pnr`` on commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
+62,633 of them flops, and 89 macros (83 ``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The machine was shared with the layout and with
 other builds, so the times are wall clock under load.
 
-.. list-table:: Gate-level test, netlist of commit d1965cf at ``ERD_SIZE_PNR``
+.. list-table:: Gate-level test at ``ERD_SIZE_PNR``
    :header-rows: 1
    :widths: 24 12 26 12 26
 
@@ -686,16 +725,16 @@ other builds, so the times are wall clock under load.
      - Time
      - Cycles
      - Peak memory
-   * - Reset check, Icarus
+   * - Reset check, Icarus, netlist of commit d1965cf
      - passed
      - compile 1 min 35 s, run 1 h 54 min
      - 4,366
      - 6.9 GB compile, 2.5 GB run
-   * - ``smoke`` seed 1, Verilator
-     - not run
-     - 
-     - 
-     - about 13 GB to verilate (estimate)
+   * - ``smoke`` seed 1, Verilator, netlist of commit 214feef
+     - no result, stopped
+     - build 39 min 46 s, run stopped after 13 min
+     - not known
+     - 6.7 GB build (top-level compile), 1.85 GB largest verilation, 0.15 GB run
    * - ``smoke`` seed 1 on the RTL at ``ERD_SIZE_PNR``
      - passed
      - build 11 min 54 s, run 6 s
@@ -707,21 +746,19 @@ was in reset. Reset is released in cycle 4 and the streams open in cycle 4,102. 
 reads during init all came back known. The run had about 45% of a core and used 2,630 s of user
 time.
 
-The scoreboard test on the netlist was not run. A Verilator build of the whole netlist reached
-4.0 GB while still elaborating and was killed by the kernel when the machine ran out of memory. A
-build of the largest leaf module alone (``u_order_table.u_banks.u_history``, 40,564 cells) peaked
-at 0.86 GB and took 2 min 19 s to verilate and 5 min 39 s to compile with two jobs. At that cost
-per cell the whole netlist needs about 13 GB to verilate and well over an hour to compile, which
-the machine cannot spare while the layout runs. Icarus cannot run the test instead, because it
-does not accept the reference model (unpacked structs are not supported). The testbench and model
-do work at this size. The RTL row above is the top-level build of ``make test``, without coverage and
-with ``ERD_SIZE_PNR`` in place of ``ERD_SIZE_SMALL``, and init takes 4,098 cycles there.
+An earlier Verilator build of the whole netlist in one run reached 4.0 GB while still elaborating
+and was killed by the kernel when the machine ran out of memory. Icarus cannot run the scoreboard
+test instead, because it does not accept the reference model (unpacked structs are not supported).
+The testbench and model do work at this size. The RTL row above is the top-level build of
+``make test``, without coverage and with ``ERD_SIZE_PNR`` in place of ``ERD_SIZE_SMALL``, and init
+takes 4,098 cycles there.
 
 What was not run
 ----------------
 
-* No placement, clock tree, routing or wire parasitics, and no buffering of the unplaced netlist.
-* No hold check and no fast corner.
-* No recovery or removal check on the asynchronous resets.
-* ``make pnr`` (the 4,096-entry layout) was not run.
-* The scoreboard test of ``make gls`` was not run on the netlist.
+* ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
+  no fast corner and no recovery or removal check.
+* The whole gate was not laid out again. Its best run stopped in global placement.
+* Of the unit layout tops, only ``erd_ref_price``, ``erd_check_eval`` and ``erd_bucket_update`` were
+  run. The other 18 tops in the list above were not started.
+* The reset check of ``make gls`` was not run on the netlist of commit 214feef.
