@@ -706,10 +706,13 @@ compiles one block at a time.
 
 The build finished in 39:46 at a peak of 6.7 GB, which is the compile of the top level (one C++
 group holding the testbench, the model and the 12,252 cells outside the blocks, at ``-O0``).
-``smoke`` on seed 1 then ran on the netlist for 13 minutes at one core without reaching its pass line
-or any output, and was stopped at the end of the work period, so it has no result. Its output is
-buffered until the run ends, so the cycle it had reached is not known. The same test on the RTL at
-this size ends in cycle 5,214.
+``smoke`` on seed 1 then failed on the netlist after 10:46 at one core (0.15 GB). The streams opened
+4,097 cycles after reset release, where the RTL at this size opens them after 4,098 and the
+testbench requires init to have finished first, and an AXI4-Lite write was still waiting for its
+response when the watchdog stopped the run at cycle 8,840. The same test passes on the RTL at this
+size in 5,214 cycles. A release one cycle early is what a register chain would show if a flop
+model took its neighbour's new value in the same clock edge, so a race of the cell models in
+Verilator is suspected, but the failure was not diagnosed.
 
 The reset check was not run again. We measured it on the netlist of the synthesis step of
 ``make pnr`` on commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
@@ -731,10 +734,10 @@ other builds, so the times are wall clock under load.
      - 4,366
      - 6.9 GB compile, 2.5 GB run
    * - ``smoke`` seed 1, Verilator, netlist of commit 214feef
-     - no result, stopped
-     - build 39 min 46 s, run stopped after 13 min
-     - not known
-     - 6.7 GB build (top-level compile), 1.85 GB largest verilation, 0.15 GB run
+     - failed
+     - build 39 min 46 s, run 10 min 46 s
+     - 8,840 (watchdog)
+     - 6.7 GB build (top-level compile), 0.15 GB run
    * - ``smoke`` seed 1 on the RTL at ``ERD_SIZE_PNR``
      - passed
      - build 11 min 54 s, run 6 s
