@@ -499,7 +499,123 @@ The units are laid out in turn with::
       make pnr TOP=$top; make pnr-row TOP=$top
     done
 
-None of these unit layouts has been run yet.
+Unit layouts
+------------
+
+We ran ``make pnr TOP=<module>`` on a clone of commit 214feef, one top at a time on four threads
+(cores 4 to 7) beside the other builds of the machine, and ``make pnr-row TOP=<module>`` after
+each. The rows below are its output. A figure marked with a step comes from that step, because the
+run stopped before the final report.
+
+.. list-table:: Unit layouts at 4,096 entries, commit 214feef
+   :header-rows: 1
+   :widths: 14 14 8 6 5 6 7 6 7 5 6 8 8
+
+   * - Top
+     - Reached
+     - Cells
+     - Flops
+     - Macros
+     - Util.
+     - WC setup WNS (ps)
+     - WC setup TNS (ps)
+     - BC hold WNS (ps)
+     - Router DRC
+     - Unrouted nets
+     - Run time
+     - Peak memory
+   * - ``erd_ref_price``
+     - detailed placement, clock tree failed (RSZ-0060)
+     - 17,354 (place)
+     - 496 (synthesis)
+     - 6 (place)
+     - 20.5% (place)
+     - 963.7 (place)
+     - 0.0 (place)
+     - 7.1 (place)
+     - not reached
+     - not reached
+     - 0:13:09 so far
+     - 0.9 GB so far
+   * - ``erd_check_eval``
+     - detailed placement, clock tree failed (RSZ-0060)
+     - 9,801 (place)
+     - 1,427 (synthesis)
+     - 0 (place)
+     - 10.8% (place)
+     - 619.0 (place)
+     - 0.0 (place)
+     - 31.1 (place)
+     - not reached
+     - not reached
+     - 0:15:34 so far
+     - 0.5 GB so far
+   * - ``erd_bucket_update``
+     - all steps
+     - 1,670
+     - 0
+     - 0
+     - 22.4%
+     - 185.8
+     - 0.0
+     - 73.3
+     - 0
+     - 0
+     - 0:10:59
+     - 1.8 GB
+
+The cell counts after placement include the tap cells and the buffers that placement adds to a die
+sized for the port bits. The run time of a row is the sum of the flow's step logs. Wall time of the
+whole ``make pnr`` under ``/usr/bin/time`` was 13:58 for ``erd_ref_price``, 16:38 for
+``erd_check_eval`` and 12:46 for ``erd_bucket_update``, at a peak of 0.97 GB, 0.56 GB and 1.9 GB.
+
+``erd_bucket_update`` is routed with every net, no router DRC violation, +185.8 ps of setup slack at
+WC and +73.3 ps of hold slack at BC. It is combinational, so its setup figure is the margin of its
+logic within the 941 ps left between the input and output delays.
+
+Hold at the ports of a unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both tops with flops stop in the clock tree step with ``RSZ-0060`` (maximum buffer count reached),
+after hold repair has inserted 3,497 buffers in ``erd_ref_price`` and 2,000 in ``erd_check_eval``.
+Every setup path meets timing there, and hold met at +7.1 ps and +31.1 ps before the clock tree.
+
+The hold violations are on the paths from the input ports. The clock tree of ``erd_ref_price``
+has an insertion delay from 250 ps at a flop to 510 ps at a macro at WC (444 ps at the worst hold
+endpoint), while ``syn/constraint.sdc`` launches every input 20 ps after the ideal clock edge. We repeated the clock tree step of ``erd_ref_price`` on its placed database, without hold
+repair, and timed it with OpenSTA:
+
+.. list-table:: Worst hold paths of ``erd_ref_price`` after the clock tree, before repair
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Path
+     - Check
+     - WC (ps)
+     - BC (ps)
+   * - ``rst_n`` to ``command_pending_q``
+     - removal
+     - -423.3
+     - -309.9
+   * - ``ingress_price_beat_q[23]`` to ``arriving_instrument_q[7]``
+     - hold
+     - -373.4
+     - -286.0
+
+So 581 endpoints of ``erd_ref_price`` and 1,284 of ``erd_check_eval`` need several hundred ps of
+delay each, which is past the flow's buffer limit. In the gate these ports are driven by flops on
+the same clock tree, whose launch is just as late, so the violations belong to the unit's port
+model and not to the RTL. No RTL path has failed.
+
+A unit top with flops can only meet hold when its port delays are referenced to the clock's
+insertion delay, for example through a virtual clock for the ports with a latency per corner taken
+from the clock tree. That is a change to ``syn/constraint.sdc`` and has not been made. With 250 ps
+of latency on such a clock, the same check of ``erd_ref_price`` gives -123 ps at WC and -60 ps at
+BC, so one figure does not fit both corners. The same check shows a second, smaller effect: the
+flow builds a separate tree for the six macros, and the write data flops of ``u_price_ram`` miss
+hold at the macro pins by up to 56 ps at BC. The flow's normal hold repair can fix that.
+
+The combinational tops have no clock tree, so the port model does not affect them.
 
 Gate layout
 -----------
@@ -556,14 +672,56 @@ and has two parts:
   and reads STATUS until init is done. Every response and STATUS bits 3 to 0 must be known.
 * The scoreboard tests (``GLS_TESTS``, by default ``smoke`` on seed 1) run the top-level testbench
   and reference model in Verilator, built at ``ERD_SIZE_PNR`` around the netlist. The bound
-  checkers are left out, because they look into RTL modules that the netlist no longer has.
+  checkers are left out, because they look into RTL modules that the netlist no longer has. Each
+  run's watchdog bound is its row's in ``dv/tests/test_list`` plus 3,840 cycles, because init at
+  4,096 instruments takes that much longer than at 256.
 
-We measured the netlist of the synthesis step of ``make pnr`` on commit d1965cf, given to each part
-through ``NETLIST``. It has 602,631 standard cells, 62,633 of them flops, and 89 macros (83
-``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The machine was shared with the layout and with
+A Verilator build of the whole netlist in one run does not fit the machine, so the scoreboard build
+is hierarchical:
+
+* ``dv/gls/hier_blocks.py`` writes every module of the netlist to a file of its own, under a plain
+  name, and marks as a hierarchical block every module that holds at least ``GLS_HIER_CELLS``
+  (10,000) cells together with its smaller children. The gate at 4,096 entries gives 26 blocks of
+  10,835 to 56,138 cells, and 12,252 cells stay with the top level.
+* ``dv/gls/build_blocks.sh`` runs Verilator once to plan the blocks and stops it when its make file
+  starts, because that run holds the whole netlist (6.2 GB). It then verilates the blocks one at a
+  time from the make file, with the netlist read as a library and without the testbench files, and
+  compiles each block on the other jobs while the next one is verilated. The top level, with the
+  testbench and model, is verilated and built last.
+* The C++ is compiled without optimization.
+
+The blocks have to be verilated one at a time, because Verilator's generated make file lists each
+block's outputs as two targets, and parallel jobs verilate the block twice. A block run that reads
+the whole netlist took over 4 GB for parsing alone, and one that also reads the testbench and
+reference model takes about 4 GB and a minute more than the 0.3 GB and 19 s of a 10,835-cell block
+without them.
+
+The scoreboard part was run on the netlist of ``make -C syn synth-pnr`` on commit 214feef, which took
+55:46 at a peak of 1.95 GB (``/usr/bin/time``) beside other builds. It has 605,717 standard cells,
+63,279 of them flops, and 89 macros. The build of ``make -f dv/gls/gls.mk sim`` with ``JOBS=4``
+verilated the 26 blocks and the top level in 1,507 s of Verilator time, at a peak of 1.85 GB in one
+run (``u_order_table``, 56,138 cells, 216 s), and the top level with the testbench took 181 s at
+1.1 GB. In this run a second compile loop, started by hand beside the script with the same make
+files and flags, compiled 13 of the 26 blocks (``u_ingress`` was compiled by both at once), because
+each block's C++ is one file (one output group, as ``--build-jobs 1`` implies) and the script
+compiles one block at a time.
+
+The build finished in 39:46 at a peak of 6.7 GB, which is the compile of the top level (one C++
+group holding the testbench, the model and the 12,252 cells outside the blocks, at ``-O0``).
+``smoke`` on seed 1 then failed on the netlist after 10:46 at one core (0.15 GB). The streams opened
+4,097 cycles after reset release, where the RTL at this size opens them after 4,098 and the
+testbench requires init to have finished first, and an AXI4-Lite write was still waiting for its
+response when the watchdog stopped the run at cycle 8,840. The same test passes on the RTL at this
+size in 5,214 cycles. A release one cycle early is what a register chain would show if a flop
+model took its neighbour's new value in the same clock edge, so a race of the cell models in
+Verilator is suspected, but the failure was not diagnosed.
+
+The reset check was not run again. We measured it on the netlist of the synthesis step of
+``make pnr`` on commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
+62,633 of them flops, and 89 macros (83 ``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The machine was shared with the layout and with
 other builds, so the times are wall clock under load.
 
-.. list-table:: Gate-level test, netlist of commit d1965cf at ``ERD_SIZE_PNR``
+.. list-table:: Gate-level test at ``ERD_SIZE_PNR``
    :header-rows: 1
    :widths: 24 12 26 12 26
 
@@ -572,16 +730,16 @@ other builds, so the times are wall clock under load.
      - Time
      - Cycles
      - Peak memory
-   * - Reset check, Icarus
+   * - Reset check, Icarus, netlist of commit d1965cf
      - passed
      - compile 1 min 35 s, run 1 h 54 min
      - 4,366
      - 6.9 GB compile, 2.5 GB run
-   * - ``smoke`` seed 1, Verilator
-     - not run
-     - 
-     - 
-     - about 13 GB to verilate (estimate)
+   * - ``smoke`` seed 1, Verilator, netlist of commit 214feef
+     - failed
+     - build 39 min 46 s, run 10 min 46 s
+     - 8,840 (watchdog)
+     - 6.7 GB build (top-level compile), 0.15 GB run
    * - ``smoke`` seed 1 on the RTL at ``ERD_SIZE_PNR``
      - passed
      - build 11 min 54 s, run 6 s
@@ -593,21 +751,19 @@ was in reset. Reset is released in cycle 4 and the streams open in cycle 4,102. 
 reads during init all came back known. The run had about 45% of a core and used 2,630 s of user
 time.
 
-The scoreboard test on the netlist was not run. A Verilator build of the whole netlist reached
-4.0 GB while still elaborating and was killed by the kernel when the machine ran out of memory. A
-build of the largest leaf module alone (``u_order_table.u_banks.u_history``, 40,564 cells) peaked
-at 0.86 GB and took 2 min 19 s to verilate and 5 min 39 s to compile with two jobs. At that cost
-per cell the whole netlist needs about 13 GB to verilate and well over an hour to compile, which
-the machine cannot spare while the layout runs. Icarus cannot run the test instead, because it
-does not accept the reference model (unpacked structs are not supported). The testbench and model
-do work at this size. The RTL row above is the top-level build of ``make test``, without coverage and
-with ``ERD_SIZE_PNR`` in place of ``ERD_SIZE_SMALL``, and init takes 4,098 cycles there.
+An earlier Verilator build of the whole netlist in one run reached 4.0 GB while still elaborating
+and was killed by the kernel when the machine ran out of memory. Icarus cannot run the scoreboard
+test instead, because it does not accept the reference model (unpacked structs are not supported).
+The testbench and model do work at this size. The RTL row above is the top-level build of
+``make test``, without coverage and with ``ERD_SIZE_PNR`` in place of ``ERD_SIZE_SMALL``, and init
+takes 4,098 cycles there.
 
 What was not run
 ----------------
 
-* No placement, clock tree, routing or wire parasitics, and no buffering of the unplaced netlist.
-* No hold check and no fast corner.
-* No recovery or removal check on the asynchronous resets.
-* ``make pnr`` (the 4,096-entry layout) was not run.
-* The scoreboard test of ``make gls`` was not run on the netlist.
+* ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
+  no fast corner and no recovery or removal check.
+* The whole gate was not laid out again. Its best run stopped in global placement.
+* Of the unit layout tops, only ``erd_ref_price``, ``erd_check_eval`` and ``erd_bucket_update`` were
+  run. The other 18 tops in the list above were not started.
+* The reset check of ``make gls`` was not run on the netlist of commit 214feef.
