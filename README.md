@@ -80,8 +80,8 @@ Test command: `make ci`
 | --- | --- |
 | make lint | Verilator -Wall and slang on the small, layout and full builds |
 | make elab | Yosys elaboration of the small and full builds: no latch, loop, undriven or multiply driven net |
-| make test | the register header against the package, the unit testbenches (RAM wrapper, Booth multiplier, open-order table, exposure, reference model self-test) and the top-level test list on fixed seeds, each run with its own cycle bound, spread over the machine's cores, on a build that also records coverage |
-| make formal | the SymbiYosys proofs |
+| make test | the register header against the package, the unit testbenches (RAM wrapper, Booth multiplier, open-order table, exposure, reference model self-test) and the top-level test list on fixed seeds, each run with its own cycle bound, spread over the machine's cores, on a build that also records coverage and that make mutants takes from the compiler cache |
+| make formal | the SymbiYosys proofs, JOBS at a time on one core each |
 | make mutants | every live row of the mutant table (deliberate test bugs, each applied to a copy of the design) against the test its row names, on every seed that test has in the list. A survivor listed in dv/mutants/equivalent.tsv is judged by its eqy proof. ROWS="m07 m11" runs only those rows |
 | make coverage | line, branch and cover-point coverage of the top-level runs of make test, against 90% of lines and branches and every cover point of the test plan |
 | make model, make model-variants | the Murphi models and their fault variants (outside CI) |
@@ -89,18 +89,24 @@ Test command: `make ci`
 | make pnr, make pnr TOP=module | the OpenROAD flow's layout at 4,096 entries of the gate or of one layout top, and make pnr-row TOP=module prints its figures (outside CI) |
 | make gls | the gate-level test of the 4,096-entry netlist from the flow's synthesis, or NETLIST=file: a reset check from X in Icarus and the top-level tests of GLS_TESTS (smoke by default) in Verilator (outside CI) |
 
-make ci runs lint, elab, test, formal, coverage and mutants. A rehearsal of .ci/run from a clean
-clone with an empty HOME, beside a whole-gate layout on four threads, took 2,521 s on 8 cores, of
-which make mutants took 1,109 s. Every target passed except make mutants, where the m34 proof ran
-into the proof limit, then 300 s, under that load. Run alone, still beside the layout, the proof
-passed in 274 s, and the limit is now 600 s.
+make ci runs lint, elab, test, formal, coverage and mutants. Lint and elaboration, the unit and
+top-level tests and the proofs run side by side on the machine's cores, and then the coverage
+report runs beside make mutants. Every Verilator build compiles through one ccache folder,
+build/ccache, so make mutants takes its baselines from the objects that make test compiled.
 
-make mutants fits in CI's half hour because each row builds on one compile job with ccache
-(installed by .ci/run) serving what a one-line fault leaves unchanged, the unit testbenches compile
-without C++ optimization, the top-level rows are verilated without the passes that would change
-the model's shared class header, and a row stops at the first seed that kills it. A top-level run
-that hangs is stopped by the testbench watchdog at the cycle bound that dv/tests/test_list gives
-it. A proof is limited to 600 s on one core.
+A run of .ci/run from a clean clone of commit c688aef with an empty HOME, on four cores
+(taskset -c 0-3) of a machine that a layout and other builds shared, took 2,698 s and 176
+CPU-minutes, and every target passed. On two cores, a run of commit d0b8f4c took 5,921 s and 170
+CPU-minutes, and every target passed. That commit has the same build scripts but three fewer
+top-level runs, one fewer proof and neither the walker rearm nor the bucket rule. c688aef was not
+run on two cores (see Known issues).
+
+make mutants fits because each row builds on one compile job with ccache (installed by .ci/run)
+serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
+the top-level testbench is verilated without the passes that would change the model's shared class
+header (for make test too, so that its build fills the cache), and a row stops at the first seed
+that kills it. A top-level run that hangs is stopped by the testbench watchdog at the cycle bound
+that dv/tests/test_list gives it. A proof is limited to 600 s on one core.
 
 make pnr lays out the whole gate with every table cut to 4,096 entries. At that size the gate still
 has 602,631 cells, far more than routes on a 24 GB machine, so its units are also laid out one at a
@@ -116,21 +122,21 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Egress backpressure | 16 beats taken before ingress ready drops | 16 beats (eight orders) taken with egress stalled, verdicts unmoved | make test (skid_backpressure) |
 | Kill | every order 4 or more cycles after a kill rejected | kill test passes for AXI4-Lite and pin at every level | make test (kill) |
 | Walk | a set with nothing to cancel costs one idle report window; STATUS.walking down by ts + 4V + 20 with no traffic | 16 empty sets at the test size: STATUS.walking read 0 between 77 and 85 cycles after the kill, against a bound of 84 (a STATUS read takes about five cycles); 34 visits with 10 gate cancels: down between 149 and 154 cycles, bound 156 | make test (walk_rate) |
-| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +253.8 ps after synthesis at full size, no failing endpoint | make synth |
-| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 662,615 cells, 76,404 flops and 739 macros, not met | make synth |
+| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +248.2 ps after synthesis at full size, no failing endpoint (commit e4532a7) | make synth |
+| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
-| Formal | proofs close | 9 of 9 pass in 197 s: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel and skid by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 30 live rows: 25 killed, 3 proved equivalent by eqy (m39 and m42 in the rehearsal, m34 in a run of its own row), 2 waived with an argument from the code (m38, m41), 0 not run | make mutants |
-| Coverage | 90% of lines and branches, every cover point | lines 2,599 of 2,600 (100.0%), branches 1,296 of 1,305 (99.3%), 112 of 112 cover points hit, over 144 passing runs | make coverage |
-| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | reset from X passed, with every control output and STATUS read known in all 4,366 cycles through init. smoke on the netlist not run, because its Verilator build needs an estimated 13 GB | make gls |
+| Formal | proofs close | 10 of 10 pass, the longest in 89 s, on commit c688aef: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
+| Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run | make mutants |
+| Coverage | 90% of lines and branches, every cover point | lines 2,593 of 2,594 (100.0%), branches 1,292 of 1,301 (99.3%), 113 of 113 cover points hit, over 147 passing runs on commit c688aef | make coverage |
+| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | erd_bucket_update met (0 DRC, 0 unrouted, +185.8 ps setup at WC, +73.3 ps hold at BC). erd_ref_price and erd_check_eval stopped in the clock tree step on hold at their input ports, not met. 18 tops not run (commit 214feef) | make pnr TOP=module, make pnr-row |
+| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | smoke seed 1 failed on the 605,717-cell netlist of commit 214feef: the streams opened one cycle early and an AXI4-Lite write got no response before the watchdog (cycle 8,840). Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
 
-No layout has completed (make pnr reached global placement on the whole gate, and no unit has
-been laid out), and the scoreboard test of make gls has not been run. Timing, the layouts and
-the gate-level test are described in [doc/timing.rst](doc/timing.rst).
+Only one unit layout has completed, and the scoreboard test of make gls fails on the netlist.
+Timing, the layouts and the gate-level test are described in [doc/timing.rst](doc/timing.rst).
 
 ## Known issues
 
-- The gate is larger than its first synthesis: 662,615 cells and 76,404 flops against 534,615 and
+- The gate is larger than its first synthesis: 666,153 cells and 77,086 flops against 534,615 and
   58,221 (make synth). Most of the growth is the replicated request stage of the RAM wrapper (about
   17,000 flops, 8,224 of them in the instrument table, whose 128 single-column macros need 32
   copies of every write-data bit), the loop's two-lane histories and the images it keeps for both
@@ -140,18 +146,27 @@ the gate-level test are described in [doc/timing.rst](doc/timing.rst).
   to eight entries.
 - erd_ingress still passes whole lane records from stage to stage (w1 to w5), although each later
   stage is read for only some fields by its consumers.
-- make synth was not run after the walker change. The changed open-order table meets setup alone
-  at +306.0 ps (make -C syn unit-timing-erd_order_table UNIT_SIZE=PNR), and make synth times setup
-  at the slow corner only, before placement.
-- No layout has completed. The whole gate (602,631 cells at 4,096 entries) cannot be routed on a 24
-  GB machine. Its best run passed floorplan, macro placement, the power grid, the first global
-  placement and pin placement, and was stopped in the main global placement (doc/timing.rst). None
-  of the unit layouts listed in doc/timing.rst has been run, so no routed figure, hold slack at the
-  fast corner or router DRC count exists yet.
-- No top-level test has run on the synthesized netlist. A Verilator build of the 602,631-cell
-  netlist at the layout size needs an estimated 13 GB, which the machine could not spare beside
-  the layout, and Icarus does not accept the reference model. The reset check from X in Icarus
-  passes (make gls, reset part).
+- make synth times setup at the slow corner only, before placement. Hold, the fast corner and
+  wire delays are timed only in the unit layouts.
+- The whole gate at 4,096 entries (602,631 cells in the run of commit d1965cf) cannot be laid out
+  on a 24 GB machine. Its best run passed floorplan, macro placement, the power grid, the first
+  global placement and pin placement, and was stopped in the main global placement (make pnr,
+  doc/timing.rst).
+- Unit layouts with flops do not meet hold. syn/constraint.sdc launches every input 20 ps after the
+  ideal clock edge, while a unit's clock tree gives its flops 250 to 510 ps of delay, so hold repair
+  at the input ports runs into its buffer limit in the clock tree step (RSZ-0060). In erd_ref_price
+  the worst input paths are -423 ps (removal from rst_n) and -373 ps (hold) at WC. The unit port
+  delays have to be referred to the clock tree delay, which is a change of the constraints. Only
+  the combinational erd_bucket_update has been laid out to the end, and 18 tops have not been run.
+- smoke fails on the gate-level netlist of commit 214feef (make gls): the streams open 4,097 cycles
+  after reset is released against 4,098 on the RTL at that size, and an AXI4-Lite write never gets
+  its response. The cause has not been found. A race between flops of the cell models in Verilator
+  is suspected, but a netlist fault is not ruled out. The reset check from X was not run on that
+  netlist.
+- The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
+  and their tests, so a run of the current tree on two cores is expected to take about 6,100 s,
+  above the 6,000 s aimed at. It was not measured. The top-level runs are compiled without C++
+  optimization, and compiling the model at -O1 is the next step to try.
 - The reference model allows, without requiring, a second gate cancel for an entry written back
   with both cancel flags clear while a gate cancel of it is still due and not yet seen on egress,
   because the visit that marked it may apply before or after the WRITE, and likewise for a kill from
