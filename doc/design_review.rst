@@ -88,7 +88,8 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - high
      - A visit launches only with a cancel-queue credit, counting visits in flight, and returns it if it
        marks nothing.
-     - bound checker erd_rate_kill_chk (credits and cancel queue); top tests kill and walker_stall (egress stalled in the middle of a walk)
+     - bound checker erd_rate_kill_chk (credits and cancel queue); top tests kill and walker_stall
+       (egress stalled in the middle of a walk)
    * - DR6
      - Staging loads and register reads ignored the active bank, so a committed row still waiting to
        drain was reloaded from the array and the next commit restored the old limit.
