@@ -221,11 +221,7 @@ module erd_exposure
     order_present = order.kind == EVENT_ORDER;
     flags.order_new = order_present && order.event_type == ORDER_NEW;
     flags.order_replace = order_present && order.event_type == ORDER_REPLACE;
-    // Every well-formed order of an account in range refills and stamps its bucket, except one
-    // rejected with GATE_DISABLED. Such an order can meet a state WRITE of its own round or the
-    // round before, whose bucket time it would not see.
-    flags.writes_bucket = order_present && !order.framing_error && !order.bad_field
-        && !order.disabled && order.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
+    flags.writes_bucket = uses_buckets(order) && order.account < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
     flags.report_event = keyed_event(report) && report.kind == EVENT_REPORT;
     flags.fill = flags.report_event && (report.event_type == REPORT_PARTIAL_FILL
         || report.event_type == REPORT_FULL_FILL);

@@ -598,6 +598,16 @@ package erd_pkg;
     return report_kind != EVENT_NONE && (order_kind == EVENT_NONE || report_phase <= order_phase);
   endfunction
 
+  // BUCKET USE
+  // An order rejected with FRAMING, BAD_FIELD or GATE_DISABLED refills and writes neither bucket.
+  // A disabled order can meet a state WRITE of its own round or the round before, whose bucket time
+  // it would not see.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic uses_buckets(input lane_t lane);
+    return lane.kind == EVENT_ORDER && !lane.framing_error && !lane.bad_field && !lane.disabled;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // HASHES
   // XOR fold of the key into set-index chunks, starting at bit 0.
   function automatic logic [OPEN_SET_WIDTH-1:0] open_set_hash(

@@ -51,14 +51,8 @@ module erd_token_buckets
 
   // LANE HELPERS
   // verilator lint_off UNUSEDSIGNAL
-  // An order rejected with GATE_DISABLED refills and writes neither bucket, and nothing is
-  // forwarded from it.
-  function automatic logic writes_bucket(lane_t lane);
-    return lane.kind == EVENT_ORDER && !lane.framing_error && !lane.bad_field && !lane.disabled;
-  endfunction
-
   function automatic logic touches_session(lane_t lane);
-    return writes_bucket(lane) && lane.session < SESSION_FIELD_WIDTH'(SESSIONS);
+    return uses_buckets(lane) && lane.session < SESSION_FIELD_WIDTH'(SESSIONS);
   endfunction
 
   function automatic logic takes_token(lane_t lane);
@@ -158,7 +152,7 @@ module erd_token_buckets
   // taken from the w4 lane when it wrote its bucket on the same account.
   logic account_bypass;
 
-  assign account_bypass = writes_bucket(
+  assign account_bypass = uses_buckets(
       ingress_all_order_w4
   ) && ingress_all_order_w4.account == ingress_all_order_w3.account;
 
@@ -234,7 +228,7 @@ module erd_token_buckets
     if (!rst_n) begin
       kill_expo_refill_l1 <= '0;
     end else if (phase_one_hot_q[PHASE_ACCOUNT_REFILL]) begin
-      kill_expo_refill_l1 <= writes_bucket(ingress_all_order_w4) ? refill : '0;
+      kill_expo_refill_l1 <= uses_buckets(ingress_all_order_w4) ? refill : '0;
     end
   end
 
