@@ -101,10 +101,26 @@ sampled and every output is driven on the rising edge of ``clk``, except ``rst_n
      - out/in/out/out
      - 1/1/256/1
      - Audit stream, two beats per record
-   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
-     - 
-     - 12-bit address, 32-bit data
-     - AXI4-Lite slave without ``prot``; ``wstrb`` is ignored and every write is a whole word
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr``
+     - in/out/in
+     - 1/1/12
+     - AXI4-Lite write address, without ``prot``
+   * - ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata``, ``s_axil_wstrb``
+     - in/out/in/in
+     - 1/1/32/4
+     - AXI4-Lite write data. ``wstrb`` is ignored, and every write is a whole word
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp``
+     - out/in/out
+     - 1/1/2
+     - AXI4-Lite write response
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr``
+     - in/out/in
+     - 1/1/12
+     - AXI4-Lite read address, without ``prot``
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out/in/out/out
+     - 1/1/32/2
+     - AXI4-Lite read data
 
 Reset and initialization
 ------------------------
@@ -739,10 +755,10 @@ launched before ts.
 Configuration registers
 -----------------------
 
-All registers are 32 bits, and address bits 1:0 are ignored. Reads of unmapped addresses and of
-write-only registers return 0 with OKAY. Writes to unmapped addresses and to read-only registers are
-ignored with OKAY. Bits that a register does not store read as 0. Reads of a shadow register return
-the shadow copy, which is active only after the next COMMIT.
+All registers are 32 bits, and address bits 1:0 are ignored. Every stored field is 0 after reset.
+Reads of unmapped addresses and of write-only registers return 0 with OKAY. Writes to unmapped
+addresses and to read-only registers are ignored with OKAY. Bits that a register does not store read
+as 0. Reads of a shadow register return the shadow copy, which is active only after the next COMMIT.
 
 The AXI4-Lite port takes one write and one read at a time. ``awready`` and ``wready`` each fall
 after their own handshake and rise again in the cycle after the b handshake, and ``arready``
@@ -1098,9 +1114,9 @@ and the next record written has the gap flag set. The gate never waits for the a
      - reason: the verdict's reason; for a report 0 when applied, UNKNOWN_ORDER when unmatched,
        FRAMING or BAD_FIELD when malformed; 0 for a gate cancel
    * - 14:11
-     - event type: order type or report type (1 for a gate cancel)
+     - event type: low 4 bits of the order type or report type (1 for a gate cancel)
    * - 18:15
-     - request answered (reports), else 0
+     - request answered, low 4 bits (reports), else 0
    * - 23:19
      - session (low 5 bits of the field)
    * - 39:24
