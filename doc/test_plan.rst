@@ -64,15 +64,25 @@ Tests
        replace is pending, overfills and random report load
    * - exposure
      - Position limits, back-to-back orders on one position with the middle one rejected, credit at
-       and one past the limit, duplicates, full open-order and position sets, replaces up and down
+       and one past the limit, duplicates, full open-order and position sets, replaces up and down,
+       and overfills that saturate the executed notional and overflow the 96-bit credit sum
    * - buckets
      - Token buckets at exact refill boundaries, at the burst, across a time-of-day wrap and with
        the time stepping back
    * - commit
-     - Staging, commits between consecutive orders, commits refused while draining, a full staging
-       bank, state table reads and writes
+     - Table commands and COMMIT refused during init, a direct WRITE refused while enabled or
+       draining, rows, sets and a table id out of range, commits between consecutive orders at each
+       phase, session shadows, a full staging bank and a restage, a COMMIT refused while draining,
+       reads through the open and active banks, and commits under random traffic
    * - audit_stall
      - Audit sink stalled long enough to drop records, then released
+   * - axil_strobes
+     - KILL_ACCOUNT_INDEX, TABLE_DATA and REF_MAX_AGE_LO written with random ``wstrb``, skewed
+       address and data and a slow response ready, and read back, then an order
+   * - replace_down
+     - A replace down to 1 lot of a buy of 10 lots at the long limit, a new buy of 9 lots refused
+       beside it, then a fill of the original terms, the exchange's reject of the replace and the
+       rest of the fills, none of them unknown
    * - short_sell
      - A long sale, sales to flat and one past it in the next window, a short sale on a flat
        position, a replace whose delta makes the sale short, and the unrestricted class and buy side
@@ -104,9 +114,10 @@ Tests
      - A fill and a replace of one order from seven cycles apart in one order of arrival to seven in
        the other, against a credit limit, a position limit, and a full fill that closes the order
    * - round_follow
-     - A full fill and a new order of one account in one window, in each arrangement, then orders one
-       to six windows later that need both changes. Orders of adjacent windows with a report first in
-       each: a limit, a new order and its cancel, a duplicate, consecutive fills with an overfill
+     - A full fill and a new order of one account in one window, with the report first, the order
+       first or both in one cycle, then orders one to six windows later that need both changes.
+       Orders of adjacent windows with a report first in each: a limit, a new order and its cancel,
+       a duplicate, consecutive fills with an overfill
    * - round_set_way
      - A full open-order or position set freed by the report of a window and taken by its order, in
        each arrangement; two new orders of adjacent windows wanting the last free way
@@ -156,8 +167,8 @@ Tests
      - Instrument and account rows staged and committed at each phase, with orders and reports
        before the COMMIT, through the drain and after it on prices and quantities that tell the old
        row from the new, reports flowing through every boundary with a fill of an open order sent
-       with each COMMIT where one is open, restaging and read-back of the open bank during a drain, and a second
-       COMMIT and a reference price STAGE refused
+       with each COMMIT where one is open, restaging and read-back of the open bank during a drain,
+       and a second COMMIT and a reference price STAGE refused
    * - random_mix
      - 4,000 orders of every kind with every report type, feed updates, framing errors and idle gaps,
        backpressure on egress, audit and AXI4-Lite, while a second process commits staged rows
@@ -200,8 +211,8 @@ Tests
        STATUS.walking must keep the bounds above
    * - walk_write_settle
      - An entry written back with both cancel flags clear while the walker is held at its set, and
-       again after eight idle windows with the next marked set six sets above it, each followed by
-       a walk to its end with no new kill. The entry must get exactly two gate cancels and read back
+       again after eight idle windows with six empty sets above it, each followed by a walk to its
+       end with no new kill. The entry must get exactly two gate cancels and read back
        marked, as the model holds it
    * - walk_clear_rekill
      - A kill cleared in mid-walk and set again, once with the walker held before the entry by a
@@ -294,7 +305,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S10
      - Open orders: duplicate, unknown order, cancel pending, replace pending, full set, replace
        checked on its delta
-     - reports, exposure, random_full, same_round_*, round_set_way, round_fill_pending_replace
+     - reports, exposure, replace_down, random_full, same_round_*, round_set_way,
+       round_fill_pending_replace
      - cover_reason_duplicate, cover_reason_unknown_order, cover_reason_cancel_pending,
        cover_reason_replace_pending, cover_reason_order_set_full
    * - S11
@@ -342,7 +354,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk
    * - S16
      - Registers and counters, refused commands with SLVERR
-     - smoke (final checks), commit, max_age_readback, register_readback
+     - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary for orders and reports (a report's multiplier from the
@@ -590,11 +602,11 @@ there breaks the coverage build, which is intended.
 Coverage measurement
 --------------------
 
-``make coverage`` builds the testbench of ``make top-test`` again with ``--coverage-line`` and
-``--coverage-user`` (the cover files come in with ``dv/checkers/checkers.f``), runs every line of
-``dv/tests/test_list`` on it with its own seed, and merges the data files of the passing runs with
-``verilator_coverage``. A run that fails is not counted, and the target fails while any run not
-marked known fails.
+``make top-test`` builds the testbench with ``--coverage-line`` and ``--coverage-user`` (the cover
+files come in with ``dv/checkers/checkers.f``) and runs every line of ``dv/tests/test_list`` on it
+with its own seed. ``make coverage`` runs ``make top-test`` and merges the data files of the passing
+runs with ``verilator_coverage``. A run that fails is not counted, and the target fails while any
+run not marked known fails.
 
 Only points in ``rtl/`` are counted. The testbench, the checkers, the model and the RAM models in
 ``dv/`` are left out. The figures are counted as follows.
@@ -651,8 +663,8 @@ Results
 
 ``make coverage`` reports the runs of ``make test``, whose top-level build records line and
 cover-point coverage, so ``make ci`` runs the test list once for both. In a rehearsal of
-``.ci/run`` from a clean clone, all 144 runs of the test list passed and were measured, and the
-target passed.
+``.ci/run`` from a clean clone of commit c688aef, all 147 runs of the test list passed and were
+measured, and the target passed.
 
 .. list-table:: Measured coverage
    :header-rows: 1
@@ -664,22 +676,24 @@ target passed.
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 2,599
-     - 2,600
+     - 2,593
+     - 2,594
      - 100.0%
      - 90%
    * - Branches in ``rtl/``
-     - 1,296
-     - 1,305
+     - 1,292
+     - 1,301
      - 99.3%
      - 90%
    * - Cover points
-     - 112
-     - 112
+     - 113
+     - 113
      - all hit
      - all hit
 
-Every unit not at 100% is listed below with what its uncovered code needs.
+The per-unit figures below come from the run before it, of 144 runs, which left the same count of
+lines and branches uncovered (1 and 9). They were not taken again on commit c688aef. Every unit not
+at 100% in that run is listed with what its uncovered code needs.
 
 .. list-table:: Units below 100%
    :header-rows: 1
