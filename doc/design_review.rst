@@ -140,7 +140,9 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
        position, including earlier orders still in the loop.
      - medium
      - The restriction is checked in the loop as open sell + dQ - net > 0.
-     - unit test exposure (short-sell restricted flag); no top test reaches the reason yet
+     - unit test exposure (short-sell restricted flag); top test short_sell (sales to flat and one
+       past it in adjacent windows, a short sale on a flat position and a replace whose delta makes
+       the sale short)
    * - SR5
      - A direct table write just after reset was accepted while the init sequencer was still clearing
        the tables, then erased.
@@ -252,7 +254,7 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
        specification said that a WRITE does not rearm the walker. A WRITE of the open-order table
        now rearms the walker while any kill bit is set (rows WR1 to WR4).
      - top tests walk_write_remark and walk_write_passed (a write-back after the walker has passed
-       the set gets no second gate cancel from that walk, and one from the next kill)
+       the set is marked again by the lap that the WRITE starts)
    * - WK2
      - With four sets, a rewind after a restart in the same window put the pointer equal to the lap
        end, so the walk ended without visiting three sets of a later kill. The plan also gave the
@@ -274,8 +276,8 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - The specification gives the cycles whose kill bits a visit uses (E + 10 for the ways it reads,
        E + 12 for ways written in the round before, E + 16 for the count left) and says that a visit
        taken up to 12 cycles before a clear can still mark.
-     - top tests random_mix and random_full (kills cleared during walks, with the reference model
-       allowing the open mark)
+     - top test random_mix (kills cleared during walks, with the reference model allowing the open
+       mark)
    * - WK5
      - The plan did not say which lanes decide the ways that the merge leaves out. If a visit's choice
        did, a register loaded at the end of phase 1 would depend on a visit that is dropped only
