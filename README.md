@@ -152,12 +152,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   on a 24 GB machine. Its best run passed floorplan, macro placement, the power grid, the first
   global placement and pin placement, and was stopped in the main global placement (make pnr,
   doc/timing.rst).
-- Unit layouts with flops do not meet hold. syn/constraint.sdc launches every input 20 ps after the
-  ideal clock edge, while a unit's clock tree gives its flops 250 to 510 ps of delay, so hold repair
-  at the input ports runs into its buffer limit in the clock tree step (RSZ-0060). In erd_ref_price
-  the worst input paths are -423 ps (removal from rst_n) and -373 ps (hold) at WC. The unit port
-  delays have to be referred to the clock tree delay, which is a change of the constraints. Only
-  the combinational erd_bucket_update has been laid out to the end, and 18 tops have not been run.
+- Unit layouts with flops do not meet hold. In the runs of commit 214feef, syn/constraint.sdc
+  launched every input 20 ps after the ideal clock edge, while a unit's clock tree gives its flops
+  250 to 510 ps of delay, so hold repair at the input ports ran into its buffer limit in the clock
+  tree step (RSZ-0060). In erd_ref_price the worst input paths were -423 ps (removal from rst_n) and
+  -373 ps (hold) at WC. syn/constraint.sdc now times a unit's port delays from the clock arrival at
+  one of its own flops, and every unit layout recorded here predates that. Only the combinational
+  erd_bucket_update has been laid out to the end, and 18 tops have not been run.
 - smoke fails on the gate-level netlist of commit 214feef (make gls): the streams open 4,097 cycles
   after reset is released against 4,098 on the RTL at that size, and an AXI4-Lite write never gets
   its response. The cause has not been found. A race between flops of the cell models in Verilator
