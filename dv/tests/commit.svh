@@ -180,9 +180,8 @@ task automatic test_commit();
   instrument_config[0].multiplier = 24'd4000;
 
   // STAGING OF A REFERENCE PRICE ROW
-  // The specification does not restrict STAGE to some tables, so only the model's answer is
-  // checked here.
   table_stage(TABLE_REF_PRICE, 0, image_t'(make_ref_row(reference_price[0], tod_ns)), resp);
+  if (resp !== RESP_SLVERR) tb_error("STAGE of a reference price row accepted");
 
   // TRAFFIC ACROSS COMMITS
   default_traffic();
