@@ -3,7 +3,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 SEED=${SEED:-erdre-mutants-1}
-PER_KIND=${PER_KIND:-15}
+PER_KIND=${PER_KIND:-15}  # live rows of each kind on the drawn files
+FILES=${FILES:-}  # design files to draw from, every unit but the package and top level when empty
 table=dv/mutants/mutants.tsv
 
 # Repeatable byte stream for shuf, one per purpose.
@@ -71,20 +72,39 @@ while IFS= read -r row; do
 done < "$table" > "$kept"
 cat "$kept" > "$table"
 
+# DRAWN FILES
+declare -A drawn
+if [ -n "$FILES" ]; then
+  for file in $FILES; do
+    if ! [[ $file =~ ^rtl/erd_[a-z0-9_]+\.sv$ && -f $file ]]; then
+      echo "error: $file is not a design file in rtl/" >&2
+      exit 1
+    fi
+    drawn[$file]=1
+  done
+else
+  for file in rtl/erd_*.sv; do
+    case $file in
+      rtl/erd_pkg.sv | rtl/erd_gate.sv) continue ;;
+    esac
+    drawn[$file]=1
+  done
+fi
+
 for file in rtl/erd_*.sv; do
-  case $file in
-    rtl/erd_pkg.sv | rtl/erd_gate.sv) continue ;;
-  esac
+  [ -n "${drawn[$file]:-}" ] || continue
   awk -v FILE="$file" -f dv/mutants/operators.awk "$file"
 done > "$candidates"
 
+# Only rows on the drawn files count towards PER_KIND, so that a later draw on a few files adds
+# rows there whatever the rest of the table holds.
 declare -A used count
 count[control]=0
 count[data]=0
 while IFS=$'\t' read -r id file line _ _ _ kind _; do
   [[ $id =~ ^m[0-9]+$ ]] || continue
   used[$file:$line]=1
-  count[$kind]=$((count[$kind] + 1))
+  [ -z "${drawn[$file]:-}" ] || count[$kind]=$((count[$kind] + 1))
 done < "$table"
 last=$(grep -o '^#\? *m[0-9]*' "$table" | tr -dc '0-9\n' | sort -n | tail -1 || true)
 next=$((10#${last:-0} + 1))
