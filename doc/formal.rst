@@ -25,7 +25,10 @@ Method
 ------
 
 Every harness assumes reset low in the first cycle and leaves reset free afterwards, so resets in
-mid-traffic are covered. Assertions are checked only outside reset. SymbiYosys accepts only
+mid-traffic are covered. Assertions are checked only outside reset. This start, and a one-hot
+window phase that runs from reset as the units' phase rings do, come from one module
+(``dv/formal/erd_formal_reset.sv``) that every harness instantiates, directly or through the lane
+environment of the table proofs (``erd_formal_lanes``). SymbiYosys accepts only
 one-expression assertions here, so each property is an immediate assertion in an ``always_comb``
 block, and "previous cycle" values are harness registers.
 

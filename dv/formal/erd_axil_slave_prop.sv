@@ -69,16 +69,16 @@ module erd_axil_slave_prop #(
   );
 
   // RESET
-  logic started_q = 1'b0;
+  logic started_q;
   logic checking;
 
-  always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  assign checking = started_q && rst_n;
+  erd_formal_reset u_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started_q(started_q),
+      .checking (checking),
+      .phase_q  ()
+  );
 
   // HANDSHAKES
   logic address_fire;

@@ -6,7 +6,7 @@ depth 19
 abc bmc3
 
 [script]
-read_slang -D ERD_SIZE_FORMAL erd_pkg.sv erd_phase_ring.sv erd_sram_sp.sv erd_fwd_history.sv erd_table_banks.sv erd_booth_recode.sv erd_booth_pp.sv erd_dadda_tree.sv erd_prefix_add.sv erd_row_sum.sv erd_position_check.sv erd_credit_check.sv erd_position_table.sv erd_account_state.sv erd_bucket_update.sv erd_exposure_update.sv erd_exposure_figures.sv erd_exposure.sv erd_formal_lanes.sv erd_exposure_prop.sv --top erd_exposure_prop
+read_slang -D ERD_SIZE_FORMAL erd_pkg.sv erd_phase_ring.sv erd_sram_sp.sv erd_fwd_history.sv erd_table_banks.sv erd_booth_recode.sv erd_booth_pp.sv erd_dadda_tree.sv erd_prefix_add.sv erd_row_sum.sv erd_position_check.sv erd_credit_check.sv erd_position_table.sv erd_account_state.sv erd_bucket_update.sv erd_exposure_update.sv erd_exposure_figures.sv erd_exposure.sv erd_formal_reset.sv erd_formal_lanes.sv erd_exposure_prop.sv --top erd_exposure_prop
 prep -top erd_exposure_prop
 
 [files]
@@ -28,5 +28,6 @@ rtl/erd_bucket_update.sv
 rtl/erd_exposure_update.sv
 rtl/erd_exposure_figures.sv
 rtl/erd_exposure.sv
+dv/formal/erd_formal_reset.sv
 dv/formal/erd_formal_lanes.sv
 dv/formal/erd_exposure_prop.sv

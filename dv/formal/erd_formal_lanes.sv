@@ -1,47 +1,42 @@
 module erd_formal_lanes
   import erd_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  lane_t                     order_arrival,
-    input  lane_t                     report_arrival,
-    input  logic                      write_row_valid,
-    output logic                      checking,
-    output logic [        PHASES-1:0] phase_q,
-    output logic                      init_active_q,
-    output logic [INIT_ROW_WIDTH-1:0] init_row_q,
-    output logic                      cleared_q,
-    output lane_t                     order_w2_q,
-    output lane_t                     order_w3_q,
-    output lane_t                     order_w4_q,
-    output lane_t                     report_w2_q,
-    output lane_t                     report_w3_q,
-    output lane_t                     report_w4_q
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  lane_t                      order_arrival,
+    input  lane_t                      report_arrival,
+    input  logic                       write_row_valid,
+    output logic                       checking,
+    output logic  [        PHASES-1:0] phase_q,
+    output logic                       init_active_q,
+    output logic  [INIT_ROW_WIDTH-1:0] init_row_q,
+    output logic                       cleared_q,
+    output lane_t                      order_w2_q,
+    output lane_t                      order_w3_q,
+    output lane_t                      order_w4_q,
+    output lane_t                      report_w2_q,
+    output lane_t                      report_w3_q,
+    output lane_t                      report_w4_q
 );
 
   localparam logic [INIT_ROW_WIDTH-1:0] INIT_LAST_ROW = INIT_ROW_WIDTH'(INIT_ROWS - 1);
 
-  // RESET
-  logic started_q = 1'b0;
+  // RESET AND PHASE
+  erd_formal_reset u_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started_q(),
+      .checking (checking),
+      .phase_q  (phase_q)
+  );
 
-  always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  assign checking = started_q && rst_n;
-
-  // PHASE AND INIT, as the register block runs them
-
+  // INIT, as the register block runs it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q       <= PHASES'(1);
       init_active_q <= 1'b1;
       init_row_q    <= '0;
       cleared_q     <= 1'b0;
     end else begin
-      phase_q <= {phase_q[PHASES-2:0], phase_q[PHASES-1]};
       if (init_active_q) begin
         init_row_q <= init_row_q + 1'b1;
         if (init_row_q == INIT_LAST_ROW) init_active_q <= 1'b0;

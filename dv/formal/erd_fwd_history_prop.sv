@@ -42,16 +42,15 @@ module erd_fwd_history_prop
   );
 
   // RESET
-  logic started_q = 1'b0;
   logic checking;
 
-  always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  assign checking = started_q && rst_n;
+  erd_formal_reset u_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started_q(),
+      .checking (checking),
+      .phase_q  ()
+  );
 
   // TRACKED INDEX AND WAY
   // read_slang drops the anyconst attribute, so tracked values are held registers with a free

@@ -24,27 +24,21 @@ module erd_kill_walker_prop
   localparam int RESULT_WINDOWS = 5;
   localparam int CREDIT_COUNT_WIDTH = $clog2(CANCEL_QUEUE_DEPTH) + 1;
 
-  // RESET
-  logic started_q = 1'b0;
+  // RESET AND PHASE
   logic checking;
+  logic [PHASES-1:0] phase_q;
 
-  always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  assign checking = started_q && rst_n;
+  erd_formal_reset u_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started_q(),
+      .checking (checking),
+      .phase_q  (phase_q)
+  );
 
   // PHASE
-  logic [PHASES-1:0] phase_q;
   logic window_end;
   logic result_phase;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase_q <= PHASES'(1);
-    else phase_q <= {phase_q[PHASES-2:0], phase_q[PHASES-1]};
-  end
 
   assign window_end   = phase_q[PHASES-1];
   assign result_phase = phase_q[1];
@@ -350,7 +344,6 @@ module erd_kill_walker_prop
 
       // Induction invariants
       phase_i : assert (u_kill_walker.phase_one_hot_q == phase_q);
-      phase_one_hot_i : assert (phase_q != '0 && (phase_q & (phase_q - 1'b1)) == '0);
       tracking_i : assert (tracking_q || !kill_regs_walking_q);
       lap_i : assert (!tracking_q || u_kill_walker.lap_end_q == LAP_END);
       next_i : assert (!tracking_q || u_kill_walker.next_q <= LAP_END);

@@ -6,7 +6,7 @@ depth 19
 abc bmc3
 
 [script]
-read_slang -D ERD_SIZE_FORMAL erd_pkg.sv erd_phase_ring.sv erd_sram_sp.sv erd_fwd_history.sv erd_table_banks.sv erd_booth_recode.sv erd_booth_pp.sv erd_dadda_tree.sv erd_prefix_add.sv erd_report_proc.sv erd_order_reduce.sv erd_order_resolve.sv erd_order_apply.sv erd_order_images.sv erd_order_table.sv erd_formal_lanes.sv erd_order_table_prop.sv --top erd_order_table_prop
+read_slang -D ERD_SIZE_FORMAL erd_pkg.sv erd_phase_ring.sv erd_sram_sp.sv erd_fwd_history.sv erd_table_banks.sv erd_booth_recode.sv erd_booth_pp.sv erd_dadda_tree.sv erd_prefix_add.sv erd_report_proc.sv erd_order_reduce.sv erd_order_resolve.sv erd_order_apply.sv erd_order_images.sv erd_order_table.sv erd_formal_reset.sv erd_formal_lanes.sv erd_order_table_prop.sv --top erd_order_table_prop
 prep -top erd_order_table_prop
 
 [files]
@@ -25,5 +25,6 @@ rtl/erd_order_resolve.sv
 rtl/erd_order_apply.sv
 rtl/erd_order_images.sv
 rtl/erd_order_table.sv
+dv/formal/erd_formal_reset.sv
 dv/formal/erd_formal_lanes.sv
 dv/formal/erd_order_table_prop.sv

@@ -33,25 +33,17 @@ module erd_regs_prop
   localparam int unsigned TAKEN_BOUND = 5 * PHASES + 1;
   localparam int unsigned TAKEN_WIDTH = $clog2(TAKEN_BOUND + 1);
 
-  // RESET
-  logic started_q = 1'b0;
+  // RESET AND PHASE
   logic checking;
-
-  always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  assign checking = started_q && rst_n;
-
-  // PHASE
   logic [PHASES-1:0] phase_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase_q <= PHASES'(1);
-    else phase_q <= {phase_q[PHASES-2:0], phase_q[PHASES-1]};
-  end
+  erd_formal_reset u_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started_q(),
+      .checking (checking),
+      .phase_q  (phase_q)
+  );
 
   // UNIT
   logic                                      s_axil_awready;

@@ -45,16 +45,15 @@ module erd_verdict_wheel_prop
   );
 
   // RESET
-  logic started_q = 1'b0;
   logic checking;
 
-  always_ff @(posedge clk) started_q <= 1'b1;
-
-  always_comb begin
-    if (!started_q) assume (!rst_n);
-  end
-
-  assign checking = started_q && rst_n;
+  erd_formal_reset u_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started_q(),
+      .checking (checking),
+      .phase_q  ()
+  );
 
   // PENDING ORDERS BY AGE
   // Bit a is set while an order of age a (cycles since its first beat) has been decided and not
