@@ -23,8 +23,4 @@ module erd_formal_reset
     else phase_q <= {phase_q[PHASES-2:0], phase_q[PHASES-1]};
   end
 
-  always_comb begin
-    if (checking) phase_one_hot_i : assert (phase_q != '0 && (phase_q & (phase_q - 1'b1)) == '0);
-  end
-
 endmodule

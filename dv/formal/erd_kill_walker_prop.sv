@@ -344,6 +344,7 @@ module erd_kill_walker_prop
 
       // Induction invariants
       phase_i : assert (u_kill_walker.phase_one_hot_q == phase_q);
+      phase_one_hot_i : assert (phase_q != '0 && (phase_q & (phase_q - 1'b1)) == '0);
       tracking_i : assert (tracking_q || !kill_regs_walking_q);
       lap_i : assert (!tracking_q || u_kill_walker.lap_end_q == LAP_END);
       next_i : assert (!tracking_q || u_kill_walker.next_q <= LAP_END);
