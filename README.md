@@ -126,7 +126,7 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 10 of 10 pass, the longest in 89 s, on commit c688aef: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run | make mutants |
+| Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run. The four rows drawn later on the walker and kill bits (m52 to m55) were run alone on commit f0b39c4. m52 was killed by walk_clear_rekill, and m53, m54 and m55 were proved equivalent by eqy, with 513 s of CPU in the rows | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,593 of 2,594 (100.0%), branches 1,292 of 1,301 (99.3%), 113 of 113 cover points hit, over 147 passing runs on commit c688aef | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | erd_bucket_update met (0 DRC, 0 unrouted, +185.8 ps setup at WC, +73.3 ps hold at BC). erd_ref_price and erd_check_eval stopped in the clock tree step on hold at their input ports, not met. 18 tops not run (commit 214feef) | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | smoke seed 1 failed on the 605,717-cell netlist of commit 214feef: the streams opened one cycle early and an AXI4-Lite write got no response before the watchdog (cycle 8,840). Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
