@@ -14,7 +14,8 @@ report effects (``erd_report_proc``) and the fill release product. ``erd_exposur
 position ways, the account state rows, their histories, the position and credit arithmetic and the
 account bucket. Each unit keeps its own phase from ``erd_phase_ring``. The open-order and position
 tables take their ways, slot mux, write history and L4 write-back from one module,
-``erd_table_banks``.
+``erd_table_banks``. The account rows keep their own copy of that logic, because a rejected order
+also writes its account bucket.
 
 Schedule
 --------

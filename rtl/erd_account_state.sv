@@ -211,9 +211,10 @@ module erd_account_state
 
   // DECISION, L4
   // Both lanes on one row: the later image carries both changes, so the earlier write is dropped.
-  // This push and write-back repeat erd_table_banks for one way, but a rejected order writes its
-  // bucket here, so the order lane picks its image by outcome as the report lane does. Sharing the
-  // module would give the open-order and position tables an order image they never write.
+  // This push and write-back repeat erd_table_banks for one way, but a rejected order also writes
+  // its bucket here. Sharing it would add an outcome select on the order image of the open-order
+  // and position tables, and a second select of this module's images on decision_l4, because the
+  // flow's synthesis keeps erd_table_banks as a module of its own.
   logic same_row;
   logic [LANES-1:0] dropped;
 
