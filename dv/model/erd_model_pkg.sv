@@ -32,6 +32,8 @@ package erd_model_pkg;
   localparam longint unsigned COUNTER_SETTLE = 48;
   localparam longint unsigned REGISTER_SETTLE = 2;
   localparam longint unsigned WALK_SETTLE = 8;  // a walk shows in STATUS by then
+  localparam longint unsigned VISIT_KILL_READ = 10;  // kill bits of the ways a visit reads
+  localparam longint unsigned VISIT_KILL_WRITTEN = 12;  // and of ways written in the round before
   localparam int unsigned CANCELS_PAST_QUEUE = SKID_DEPTH / 2 + 1;  // a full skid and the port
   localparam longint unsigned HISTORY_CYCLES = 64;
 
@@ -82,6 +84,21 @@ package erd_model_pkg;
   } gate_cancel_t;
 
   typedef gate_cancel_t cancel_table_t[cancel_key_t];
+
+  // An entry written back with both cancel flags clear may get a cancel from a visit before the
+  // WRITE's slot as well as one after it. Its first cancel after the WRITE tells which.
+  typedef struct {
+    cancel_key_t key;
+    int unsigned slot;
+    longint unsigned number;  // call of the WRITE
+    int unsigned base;  // cancels of the key seen before
+    int unsigned allowed;  // counts the WRITE left
+    int unsigned required;
+    bit slot_known;
+    longint unsigned slot_cycle;  // last cycle of the WRITE's window
+    bit cancel_known;
+    bit [SEQUENCE_WIDTH-1:0] cancel_sequence;
+  } write_doubt_t;
 
   // INTERNAL RECORDS
   typedef enum int {
@@ -419,6 +436,23 @@ package erd_model_pkg;
     // DECISIONS KEPT FOR REPLAYS, BY CALL NUMBER
     protected bit refused_calls[longint unsigned];  // state-table commands answered SLVERR
     protected int unsigned rearm_required[longint unsigned];  // cancels a rearming WRITE requires
+    protected bit write_visit_before[longint unsigned];  // first cancel after a WRITE came before its slot
+
+    // WRITES WAITING ON THEIR FIRST GATE CANCEL
+    protected write_doubt_t write_doubts[$];
+    protected longint unsigned visit_of_cancel[bit [SEQUENCE_WIDTH-1:0]];  // slot cycle, by sequence
+
+    // KILL BITS BY CYCLE
+    protected timed_change_t kill_history[$];  // in call order
+
+    // LAP OF THE OPEN COMMAND
+    protected bit access_lap;  // the command granted a lap
+    protected int unsigned access_lap_generation;
+    protected longint unsigned access_relap;  // relap_cycle it set
+    protected longint unsigned access_lap_walk_start;  // last_walk_start it set
+    protected longint unsigned access_lap_walk_start_before;
+    protected bit access_relap_known_before;
+    protected longint unsigned access_relap_before;
 
     function new();
       invariant_errors = 0;
@@ -446,6 +480,11 @@ package erd_model_pkg;
       branch_log.delete();
       refused_calls.delete();
       rearm_required.delete();
+      write_visit_before.delete();
+      write_doubts.delete();
+      visit_of_cancel.delete();
+      kill_history.delete();
+      access_lap = 1'b0;
       call_count = 0;
       verdicts_pushed = 0;
       audits_pushed = 0;
@@ -685,17 +724,64 @@ package erd_model_pkg;
         ok = 1'b0;
       end
       cancel_seen[key] = seen_count(key) + 1;
+      foreach (write_doubts[i]) begin
+        if (write_doubts[i].key == key && !write_doubts[i].cancel_known && seen_count(
+                key
+            ) == write_doubts[i].base + 1) begin
+          write_doubts[i].cancel_known = 1'b1;
+          write_doubts[i].cancel_sequence = tuser[32:1];
+        end
+      end
+      begin
+        string complaint = settle_write_doubts();
+        if (complaint != "") count_error(complaint);
+      end
 
-      // A cancel seen after the kill was cleared comes from a mark made before the clear.
+      // A cancel seen after the kill was cleared comes from a mark made before the clear, unless
+      // it may be the cancel of a visit before a WRITE that cleared the mark.
       if (find_order(
               beat0[28:24], beat0[127:64], index
           ) && st.mark_uncertain.exists(
               index
           ) && seen_count(
               key
-          ) > st.mark_uncertain[index])
+          ) > st.mark_uncertain[index] && !write_doubted(
+              key
+          ))
         keep_mark(index, key);
       return ok;
+    endfunction
+
+    // Takes the slot of the visit that made gate cancel `sequence_number`, the last cycle of its
+    // window, which the testbench finds from the timestamp of the cancel's audit record. The entry's
+    // scope must be killed in one of the cycles in which that visit samples the kill bits. The slot
+    // also settles a WRITE that waits on this cancel.
+    function bit gate_cancel_visit(bit [SEQUENCE_WIDTH-1:0] sequence_number, audit_record_t record,
+                                   longint unsigned slot_cycle, output string complaint);
+      scan_now();
+      complaint = "";
+      if (!scope_killed(
+              record.session, record.account, slot_cycle + VISIT_KILL_READ
+          ) && !scope_killed(
+              record.session, record.account, slot_cycle + VISIT_KILL_WRITTEN
+          ))
+        complaint = $sformatf(
+            "gate cancel %0d of session %0d account %0d id %016h from a visit at %0d, with its scope not killed at %0d or %0d",
+            sequence_number,
+            record.session,
+            record.account,
+            record.client_order_id,
+            slot_cycle,
+            slot_cycle + VISIT_KILL_READ,
+            slot_cycle + VISIT_KILL_WRITTEN
+        );
+      if (write_doubts.size() != 0) begin
+        string settled;
+        visit_of_cancel[sequence_number] = slot_cycle;
+        settled = settle_write_doubts();
+        if (complaint == "") complaint = settled;
+      end
+      return complaint == "";
     endfunction
 
     function bit gate_cancel_audit_ok(audit_record_t record);
@@ -758,8 +844,9 @@ package erd_model_pkg;
       complaint = "";
       if (!access_open) return 1'b1;
       access_open = 1'b0;
-      if (response == RESP_SLVERR) refuse_access();
-      else if (response != RESP_OKAY) begin
+      if (response == RESP_SLVERR) begin
+        complaint = refuse_access();
+      end else if (response != RESP_OKAY) begin
         complaint = $sformatf("state-table command accepted at %0d answered %0d", access_accepted,
                               response);
         return 1'b0;
@@ -767,7 +854,7 @@ package erd_model_pkg;
       access_answered = 1'b1;
       access_answer = response;
       access_answer_cycle = answered;
-      return 1'b1;
+      return complaint == "";
     endfunction
 
     // Judges the response once every window begun before it has ended. The slot is the first idle
@@ -831,7 +918,14 @@ package erd_model_pkg;
         return 1'b0;
       end
       if (access_is_read) collect_candidates(taken - WINDOW_CYCLES, taken + WINDOW_CYCLES);
-      return 1'b1;
+      foreach (write_doubts[i]) begin
+        if (write_doubts[i].number == access_call) begin
+          write_doubts[i].slot_known = 1'b1;
+          write_doubts[i].slot_cycle = taken + WINDOW_CYCLES - 1;
+        end
+      end
+      complaint = settle_write_doubts();
+      return complaint == "";
     endfunction
 
     function bit state_access_pending();
@@ -2062,6 +2156,7 @@ package erd_model_pkg;
       change.index = 0;
       change.value = 32'd1;
       st.changes.push_back(change);
+      if (!replaying) kill_history.push_back(change);
       announce_global(1'b1, cycle + KILL_PIN_DELAY);
     endfunction
 
@@ -2078,6 +2173,40 @@ package erd_model_pkg;
       change.index = index;
       change.value = value;
       st.changes.push_back(change);
+      if (kind != CHANGE_ENABLE && !replaying) kill_history.push_back(change);
+    endfunction
+
+    // Whether a kill bit covering the scope is set in `cycle`, from every kill change made so far.
+    protected function bit scope_killed(bit [SESSION_INDEX_WIDTH-1:0] session, int unsigned account,
+                                        longint unsigned cycle);
+      bit killed[3] = '{1'b0, 1'b0, 1'b0};  // global, session, account
+      longint unsigned since[3] = '{0, 0, 0};
+      foreach (kill_history[i]) begin
+        timed_change_t change = kill_history[i];
+        int level;
+        bit value;
+        if (change.effective > cycle) continue;
+        case (change.kind)
+          CHANGE_GLOBAL: begin
+            level = 0;
+            value = change.value[0];
+          end
+          CHANGE_SESSION: begin
+            level = 1;
+            value = change.value[session];
+          end
+          default: begin
+            if (change.index != account) continue;
+            level = 2;
+            value = change.value[0];
+          end
+        endcase
+        if (change.effective >= since[level]) begin
+          killed[level] = value;
+          since[level]  = change.effective;
+        end
+      end
+      return killed[0] || killed[1] || killed[2];
     endfunction
 
     protected function void announce_global(bit value, longint unsigned effective);
@@ -2152,10 +2281,19 @@ package erd_model_pkg;
         cancel_key_t  key = {entry.session, entry.client_order_id};
         if (!covered(entry)) continue;
         if (!entry.cancel_requested && !entry.cancel_pending) begin
-          if (write_pending(index)) mark_written(index, 1'b1, old_row_markable(index));
-          else mark_entry(index);
+          if (write_pending(index)) begin
+            mark_written(index, 1'b1, old_row_markable(index));
+            doubt_write(index, access_call);
+          end else begin
+            mark_entry(index);
+          end
         end else if (st.mark_uncertain.exists(index) && !write_pending(index)) begin
-          if (cancel_set.exists(key)) begin
+          // With a WRITE still waiting on its first cancel, that cancel may be the open mark's
+          // or one before the WRITE, so anything from none to two more is allowed.
+          if (cancel_set.exists(key) && write_doubted(key)) begin
+            cancel_set[key].allowed  = st.mark_uncertain[index] + 2;
+            cancel_set[key].required = st.mark_uncertain[index];
+          end else if (cancel_set.exists(key)) begin
             cancel_set[key].allowed  = st.mark_uncertain[index] + 1;
             cancel_set[key].required = st.mark_uncertain[index] + 1;
           end
@@ -2220,6 +2358,10 @@ package erd_model_pkg;
     // replays, which see later gate cancels.
     protected function void rearm_by_write(int unsigned slot);
       longint unsigned number = this_call();
+      bit running = st.walk_running;
+      longint unsigned walk_start = st.last_walk_start;
+      bit relap_was_known = relap_known;
+      longint unsigned relap_was = relap_cycle;
       grant_lap();
 
       // The lap begins at the slot, up to the last of the command's windows.
@@ -2227,7 +2369,16 @@ package erd_model_pkg;
         st.last_walk_start = call_cycle + WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 1);
       if (!relap_known || call_cycle > relap_cycle) relap_cycle = call_cycle;
       relap_known = 1'b1;
-      if (!replaying && access_open) access_rearms = 1'b1;
+      if (!replaying && access_open) begin
+        access_rearms = 1'b1;
+        access_lap = 1'b1;
+        access_lap_generation = st.walk_generation;
+        access_lap_walk_start_before = walk_start;
+        access_lap_walk_start = st.last_walk_start;
+        access_relap_known_before = relap_was_known;
+        access_relap_before = relap_was;
+        access_relap = relap_cycle;
+      end
 
       if (st.orders.exists(
               slot
@@ -2242,8 +2393,96 @@ package erd_model_pkg;
         end
         mark_written(slot, 1'b0, old_row_markable(slot));
         cancel_set[key].required = rearm_required[number];
+        doubt_write(slot, number);
       end
       if (!st.scan_due) walker_scan();
+    endfunction
+
+    // WRITE AND VISIT ORDER
+    // A WRITE that leaves its entry with one cancel allowed beyond those required waits on the
+    // entry's first gate cancel after it. A visit before the WRITE's slot made that cancel when the
+    // slot is later than the visit's, and the lap after the WRITE then marks the entry once more.
+    // Otherwise that cancel is the only one. A decision is kept for replays by the WRITE's call.
+    protected function void doubt_write(int unsigned slot, longint unsigned number);
+      order_entry_t entry = st.orders[slot];
+      cancel_key_t  key = {entry.session, entry.client_order_id};
+      write_doubt_t doubt;
+      if (!cancel_set.exists(key) || cancel_set[key].allowed != cancel_set[key].required + 1)
+        return;
+      if (write_visit_before.exists(number)) begin
+        if (write_visit_before[number]) cancel_set[key].required++;
+        else cancel_set[key].allowed--;
+        return;
+      end
+      if (replaying || write_doubted(key)) return;
+      doubt.key = key;
+      doubt.slot = slot;
+      doubt.number = number;
+      doubt.base = seen_count(key);
+      doubt.allowed = cancel_set[key].allowed;
+      doubt.required = cancel_set[key].required;
+      doubt.slot_known = 1'b0;
+      doubt.slot_cycle = 0;
+      doubt.cancel_known = 1'b0;
+      doubt.cancel_sequence = '0;
+      write_doubts.push_back(doubt);
+    endfunction
+
+    protected function bit write_doubted(cancel_key_t key);
+      foreach (write_doubts[i]) if (write_doubts[i].key == key) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Decides every WRITE whose slot and first cancel's visit are both known.
+    protected function string settle_write_doubts();
+      string complaint = "";
+      for (int i = int'(write_doubts.size()) - 1; i >= 0; i--) begin
+        write_doubt_t doubt = write_doubts[i];
+        longint unsigned visit;
+        if (!doubt.slot_known || !doubt.cancel_known) continue;
+        if (!visit_of_cancel.exists(doubt.cancel_sequence)) continue;
+        visit = visit_of_cancel[doubt.cancel_sequence];
+        if (visit == doubt.slot_cycle)
+          complaint = $sformatf(
+              "gate cancel %0d from a visit in cycle %0d, the report slot of a WRITE",
+              doubt.cancel_sequence,
+              visit
+          );
+        else decide_write(doubt, visit < doubt.slot_cycle);
+        write_doubts.delete(i);
+      end
+      if (write_doubts.size() == 0) visit_of_cancel.delete();
+      return complaint;
+    endfunction
+
+    protected function void decide_write(write_doubt_t doubt, bit visit_first);
+      write_visit_before[doubt.number] = visit_first;
+      adjust_written(st, cancel_set, doubt, visit_first);
+      foreach (branches[i]) begin
+        if (branches[i].first_call > doubt.number)
+          adjust_written(branches[i].state, branches[i].cancel_set, doubt, visit_first);
+      end
+      if (cp_valid && cp_first_call > doubt.number)
+        adjust_written(cp_state, cp_cancel_set, doubt, visit_first);
+    endfunction
+
+    // Counts changed since the WRITE by a close, a cancel reject or a kill are left as they are.
+    // After a clear, a cancel before the slot joins those due before the open mark.
+    protected function void adjust_written(erd_model_state state, ref cancel_table_t cancels,
+                                           input write_doubt_t doubt, input bit visit_first);
+      order_entry_t entry;
+      if (!state.orders.exists(doubt.slot) || !cancels.exists(doubt.key)) return;
+      entry = state.orders[doubt.slot];
+      if ({entry.session, entry.client_order_id} != doubt.key) return;
+      if (state.mark_uncertain.exists(doubt.slot)) begin
+        if (visit_first && state.mark_uncertain[doubt.slot] < doubt.base + 1)
+          state.mark_uncertain[doubt.slot] = doubt.base + 1;
+        return;
+      end
+      if (cancels[doubt.key].allowed != doubt.allowed || cancels[doubt.key].required != doubt.required)
+        return;
+      if (visit_first) cancels[doubt.key].required++;
+      else cancels[doubt.key].allowed--;
     endfunction
 
     // Marks the entry a WRITE left unmarked with one cancel more than were due before it, or seen
@@ -2588,6 +2827,7 @@ package erd_model_pkg;
       access_way = way;
       access_before = st.clone();
       access_rearms = 1'b0;
+      access_lap = 1'b0;
       access_marked = 1'b0;
       read_candidates.delete();
       read_candidate_care.delete();
@@ -2633,8 +2873,11 @@ package erd_model_pkg;
 
     // The command is undone in the live state and in every kept state taken after it, and a
     // replay of it is refused again, so that no branch or checkpoint brings it back.
-    protected function void refuse_access();
+    protected function string refuse_access();
+      string complaint = "";
       refused_calls[access_call] = 1'b1;
+      for (int i = int'(write_doubts.size()) - 1; i >= 0; i--)
+      if (write_doubts[i].number == access_call) write_doubts.delete(i);
       foreach (branch_log[i]) if (branch_log[i].number == access_call) branch_log[i].response = RESP_SLVERR;
       foreach (cp_log[i]) if (cp_log[i].number == access_call) cp_log[i].response = RESP_SLVERR;
       undo_access(st, 1'b1);
@@ -2649,7 +2892,37 @@ package erd_model_pkg;
         if (cp_valid && cp_first_call > access_call) unmark_refused(cp_cancel_set);
         access_marked = 1'b0;
       end
+
+      // Lap of the WRITE
+      if (access_lap) begin
+        int unsigned laps = st.walk_laps;
+        undo_lap(st);
+        foreach (branches[i]) if (branches[i].first_call > access_call) undo_lap(branches[i].state);
+        if (cp_valid && cp_first_call > access_call) undo_lap(cp_state);
+        if (relap_cycle == access_relap) begin
+          relap_known = access_relap_known_before;
+          relap_cycle = access_relap_before;
+        end
+        if (order_generation == access_lap_generation && st.walk_generation == access_lap_generation
+            && order_wraps > st.walk_laps && order_wraps <= laps)
+          complaint = $sformatf(
+              "a gate cancel went back through set 0 on the lap of the WRITE accepted at %0d, which was refused",
+              access_accepted
+          );
+        access_lap = 1'b0;
+      end
       if (access_table == TABLE_OPEN_ORDER && kill_set_anywhere() && !st.scan_due) walker_scan();
+      return complaint;
+    endfunction
+
+    // Takes back the lap a refused WRITE granted, which started the walk when no later kill or
+    // cancel reject added one.
+    protected function void undo_lap(erd_model_state state);
+      if (state.walk_generation != access_lap_generation) return;
+      if (state.walk_laps > 0) state.walk_laps--;
+      else state.walk_running = 1'b0;
+      if (state.last_walk_start == access_lap_walk_start)
+        state.last_walk_start = access_lap_walk_start_before;
     endfunction
 
     protected function void unmark_refused(ref cancel_table_t cancels);

@@ -1427,6 +1427,151 @@ module erd_model_selftest;
           table_read(TABLE_ACCOUNT_STATE, 41, 0, exact)[95:0] == 0 && exact);
   endfunction
 
+  // WRITES AND VISIT SLOTS
+
+  // Last cycle of the window whose report slot the last state-table command took.
+  function automatic longint unsigned command_slot();
+    return model.command_slots[$] + 3;
+  endfunction
+
+  // The visit slot of a gate cancel, as its audit record gives it.
+  function automatic bit visit(int account, bit [63:0] id, bit [31:0] sequence_number,
+                               longint unsigned slot_cycle);
+    audit_record_t record = '0;
+    string complaint;
+    record.kind = AUDIT_CANCEL;
+    record.session = 5'(S0);
+    record.account = 16'(account);
+    record.client_order_id = id;
+    record.sequence_number = sequence_number;
+    return model.gate_cancel_visit(sequence_number, record, slot_cycle, complaint);
+  endfunction
+
+  // A gate cancel on egress, then the slot of its visit.
+  function automatic bit cancel_from(int account, bit [63:0] id, longint unsigned slot_cycle);
+    bit [31:0] sequence_number = model.gate_cancel_next;
+    bit allowed = gate_cancel(account, id);
+    return visit(account, id, sequence_number, slot_cycle) && allowed;
+  endfunction
+
+  function automatic void kill_account(int account, bit value);
+    void'(write(REG_KILL_ACCOUNT_INDEX, account));
+    void'(write(REG_KILL_ACCOUNT, value));
+    cyc += 4;
+    void'(model.gate_cancels_missing());
+  endfunction
+
+  // Accounts 20 to 25 hold orders of session 0 in the sets named below and nothing else.
+  function automatic void write_visits();
+    int sets[10] = '{4, 6, 10, 12, 0, 5, 8, 11, 2, 13};
+    int accounts[10] = '{20, 21, 22, 23, 23, 24, 24, 25, 26, 26};
+    bit [63:0] ids[10];
+    bit [31:0] sequence_number;
+    longint unsigned slot;
+    longint unsigned cleared;
+    int unsigned set;
+    int unsigned previous;
+    string complaint;
+    cyc += 300;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+    for (int account = 20; account <= 26; account++)
+    direct_write($sformatf("account %0d", account), TABLE_ACCOUNT, account, plain_account(
+                 3'd0, BIG[95:0]));
+    void'(write(REG_CONTROL, 1));
+    cyc += 4;
+    foreach (sets[i]) begin
+      ids[i] = id_in_set(S0, sets[i], 64'h5000);
+      new_order($sformatf("order of account %0d in set %0d", accounts[i], sets[i]), 0, S0,
+                accounts[i], 33, ids[i], 100, 1, 1'b1, REASON_NONE);
+    end
+
+    // First cancel after the WRITE from a visit before its slot: a second one is required
+    kill_account(20, 1'b1);
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+    write_unmarked("write back in set 3 before its cancel", ids[0]);
+    slot = command_slot();
+    check("set 3 requires one cancel and allows two", cancel_counts(ids[0], 2, 1));
+    check("cancel of set 3 from a visit before the slot", cancel_from(20, ids[0], slot - 8));
+    check("set 3 now requires the second cancel", cancel_counts(ids[0], 2, 2));
+    check("second cancel of set 3", cancel_from(20, ids[0], slot + 8));
+    check("a third is refused", !gate_cancel(20, ids[0]));
+
+    // From a visit after the slot, with the audit record ahead of egress: that cancel is the only one
+    kill_account(21, 1'b1);
+    write_unmarked("write back in set 6 before its cancel", ids[1]);
+    slot = command_slot();
+    check("visit of set 6 after the slot", visit(21, ids[1], model.gate_cancel_next, slot + 12));
+    check("cancel of set 6", gate_cancel(21, ids[1]));
+    check("set 6 allows no second cancel", cancel_counts(ids[1], 1, 1));
+    check("a second cancel of set 6 is refused", !gate_cancel(21, ids[1]));
+
+    // A kill while the WRITE waits, met first by a visit before the slot
+    write_unmarked("write back in set 10 before its kill", ids[2], 1'b0);
+    kill_account(22, 1'b1);
+    check("the kill requires one cancel of set 10 and allows two", cancel_counts(ids[2], 2, 1));
+    settle_access(RESP_OKAY);
+    slot = command_slot();
+    check("cancel of the old row from a visit before the slot", cancel_from(22, ids[2], slot - 4));
+    check("set 10 now requires two", cancel_counts(ids[2], 2, 2));
+    check("cancel of the written row", gate_cancel(22, ids[2]));
+
+    // A refused WRITE grants no lap
+    cyc += 300;
+    model.walk_seen_idle(cyc);
+    kill_account(23, 1'b1);
+    check("cancel of set 1", gate_cancel_ordered(23, ids[4]));
+    check("cancel of set 12", gate_cancel_ordered(23, ids[3]));
+    write_unmarked("write back in set 1 refused later", ids[4], 1'b0);
+    cyc += 8;
+    check("refused with no return through set 0", model.state_access_done(
+          cyc, RESP_SLVERR, complaint));
+    check("so set 1 may not come back", !model.gate_cancel_in_order(
+          cancel_beat(0, S0, 23, 33, ids[4]), set, previous));
+    cyc += 300;
+    model.walk_seen_idle(cyc);
+    kill_account(26, 1'b1);
+    check("cancel of set 2", gate_cancel_ordered(26, ids[8]));
+    check("cancel of set 13", gate_cancel_ordered(26, ids[9]));
+    write_unmarked("write back in set 2 refused after its return", ids[8], 1'b0);
+    check("the WRITE's lap lets set 2 come back", gate_cancel_ordered(26, ids[8]));
+    cyc += 8;
+    check("the refusal finds the return on its lap", !model.state_access_done(
+          cyc, RESP_SLVERR, complaint));
+
+    // Visits sample the kill bits 10 and 12 cycles after their slot
+    kill_account(24, 1'b1);
+    check("cancel of set 5", cancel_from(24, ids[5], cyc));
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+    write_unmarked("write back in set 5 after its cancel", ids[5]);
+    check("set 5 requires its second cancel", cancel_counts(ids[5], 2, 2));
+    void'(write(REG_KILL_ACCOUNT_INDEX, 24));
+    cleared = cyc;
+    void'(write(REG_KILL_ACCOUNT, 0));
+    cyc += 4;
+    check("the clear leaves set 5 open", cancel_counts(ids[5], 2, 1));
+    check("a visit sampling the set bit at 10 may mark", visit(24, ids[5], 999, cleared - 9));
+    check("one sampling the clear at 10 and 12 may not", !visit(24, ids[5], 999, cleared - 8));
+    check("cancel of set 8 from a visit before the clear", cancel_from(24, ids[6], cleared - 10));
+    check("the cancel of set 5 from a visit after the clear is refused", !cancel_from(
+          24, ids[5], cleared + 4));
+
+    // A new kill meets an open mark while a WRITE waits on its first cancel
+    kill_account(25, 1'b1);
+    write_unmarked("write back in set 9 before its cancel", ids[7]);
+    kill_account(25, 1'b0);
+    check("the clear leaves set 9 open", cancel_counts(ids[7], 2, 0));
+    kill_account(25, 1'b1);
+    check("the new kill allows none to two cancels", cancel_counts(ids[7], 2, 0));
+
+    for (int account = 20; account <= 26; account++) kill_account(account, 1'b0);
+    void'(write(REG_CONTROL, 1));
+    cyc += 4;
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -1458,6 +1603,7 @@ module erd_model_selftest;
     kill_race();
     open_marks();
     refused_write_kept();
+    write_visits();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
