@@ -28,7 +28,9 @@ module erd_tb_scoreboard
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
     input logic [31:0] s_axil_rdata,
-    input logic [ 1:0] s_axil_rresp
+    input logic [ 1:0] s_axil_rresp,
+
+    input logic [TOD_WIDTH-1:0] tod_ns
 );
   import erd_tb_pkg::*;
 
@@ -53,6 +55,11 @@ module erd_tb_scoreboard
   bit cancel_gap_since_record;  // a gate cancel record with gap set came after the last record
   cancel_key_t audit_cancel_key[int unsigned];
   logic [AUDIT_BITS:0] audit_waiting[$];  // {backpressured, record} held while an outcome is open
+
+  // TIME OF DAY BY CYCLE
+  // A gate cancel's audit record carries the tod of its visit's slot, which is found again here.
+  localparam longint unsigned TOD_LOG_CYCLES = 16384;
+  logic [TOD_WIDTH-1:0] tod_log[longint unsigned];
 
   int unsigned gate_cancel_sets[$];  // set index of every gate cancel, in egress order
 
@@ -80,6 +87,7 @@ module erd_tb_scoreboard
     egress_cancel_key.delete();
     audit_cancel_key.delete();
     audit_waiting.delete();
+    tod_log.delete();
     gate_cancel_sets.delete();
     cancel_place_known = 1'b0;
     client_cancel_cycle.delete();
@@ -397,14 +405,54 @@ module erd_tb_scoreboard
     };
   endfunction
 
+  function automatic void log_tod();
+    tod_log[cycle] = tod_ns;
+    if (cycle >= TOD_LOG_CYCLES) tod_log.delete(cycle - TOD_LOG_CYCLES);
+  endfunction
+
+  // The slot of a gate cancel's visit is the last cycle of its window. Returns the number of
+  // windows that showed the tod, and the slot when it is one.
+  function automatic int unsigned visit_slot(logic [TOD_WIDTH-1:0] timestamp,
+                                             output longint unsigned slot);
+    int unsigned windows = 0;
+    longint unsigned window_end;
+    slot = 0;
+    foreach (tod_log[logged]) begin
+      if (tod_log[logged] !== timestamp || !streams_open || logged < open_cycle) continue;
+      window_end = logged + (PHASES - 1) - (logged - open_cycle) % PHASES;
+      if (windows == 0 || window_end != slot) windows++;
+      slot = window_end;
+      tb_debug($sformatf("gate cancel tod %0d shown in cycle %0d, phase %0d", timestamp, logged,
+                         phase_of(logged)));
+    end
+    return windows;
+  endfunction
+
   function automatic void check_audit_cancel(audit_record_t record);
     cancel_key_t key;
+    longint unsigned slot;
+    int unsigned windows;
+    string complaint;
     key = {8'(record.session), record.client_order_id};
     audit_cancels_seen++;
     if (record.gap) cancel_gap_since_record = 1'b1;
     if (!model.gate_cancel_audit_ok(record))
       tb_error($sformatf("gate cancel audit record not allowed by the model: %s", audit_text(record)
                ));
+    windows = visit_slot(record.timestamp, slot);
+    if (windows == 0)
+      tb_error($sformatf(
+               "gate cancel %0d: timestamp %0d was the tod of no cycle", record.sequence_number,
+               record.timestamp));
+    else if (windows > 1)
+      tb_note($sformatf(
+              "gate cancel %0d: visit not checked, its timestamp %0d was the tod of %0d windows",
+              record.sequence_number,
+              record.timestamp,
+              windows
+              ));
+    else if (!model.gate_cancel_visit(record.sequence_number, record, slot, complaint))
+      tb_error(complaint);
     if (audit_cancel_key.exists(record.sequence_number))
       tb_error($sformatf("second audit record of gate cancel %0d", record.sequence_number));
     audit_cancel_key[record.sequence_number] = key;
@@ -692,6 +740,7 @@ module erd_tb_scoreboard
           tb_error("output valid while in reset");
       end else if (cycle != 0) begin
         // A clock that starts high gives an edge at time 0, before the reset has reached the flops.
+        log_tod();
         check_verdict();
         watch_egress();
         watch_audit();

@@ -271,7 +271,8 @@ module erd_tb_top;
       .s_axil_rvalid          (s_axil_rvalid),
       .s_axil_rready          (s_axil_rready),
       .s_axil_rdata           (s_axil_rdata),
-      .s_axil_rresp           (s_axil_rresp)
+      .s_axil_rresp           (s_axil_rresp),
+      .tod_ns                 (tod_ns)
   );
 
   // KILL PIN
