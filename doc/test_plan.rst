@@ -330,8 +330,10 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        set 0 with one return per extension and in way order within a set, STATUS.walking held while
        gate cancels wait for egress and down within 20 cycles of the walk's last visit (bound
        checker) and by ts + 4V + 20 with no traffic, no visit before init, a new lap after a WRITE
-       of an open order while a kill bit is set, which marks a written-back entry again, a client
-       cancel that takes the entry a visit would mark
+       of an open order while a kill bit is set, which marks a written-back entry again (a second
+       time only when the entry's next gate cancel came from a visit before the WRITE's slot), a
+       client cancel that takes the entry a visit would mark, and every gate cancel from a visit
+       (placed by the tod of its audit record) whose kill bits cover the entry's scope
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
        walk_rate, walk_client_cancel, walk_write_passed, walk_write_settle, walk_clear_rekill,
        random_mix, random_full

@@ -167,16 +167,16 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   and their tests, so a run of the current tree on two cores is expected to take about 6,100 s,
   above the 6,000 s aimed at. It was not measured. The top-level runs are compiled without C++
   optimization, and compiling the model at -O1 is the next step to try.
-- The reference model allows, without requiring, a second gate cancel for an entry written back
-  with both cancel flags clear while a gate cancel of it is still due and not yet seen on egress,
-  because the visit that marked it may apply before or after the WRITE, and likewise for a kill from
-  the pin while the WRITE waits for its slot. walk_write_passed checks the exact outcome of the
-  WRITE before, during and after the visit of its entry's set. A WRITE that is refused after the
-  model took it still grants the model's walk its lap, which allows one more return through set 0
-  in the gate cancel order check. A kill bit cleared after a WRITE has rearmed the walk leaves the
-  model's mark of the written entry open, so the model allows, without requiring, a gate cancel
-  that the gate must not send once the visit of the entry's set comes after the clear.
-  walk_write_passed checks the exact count of that case.
+- The reference model counts the gate cancels of an entry written back with both cancel flags
+  clear while a kill bit is set from the audit record of the entry's next gate cancel, which places
+  its visit before or after the WRITE's report slot. A second cancel is still allowed without being
+  required when that record was dropped, when a clear, a cancel reject or a close changes the
+  entry's cancels first, or when another table command follows within four cycles of the WRITE's
+  response, so that the model misses the slot. A new kill that meets the entry's open mark before
+  the decision allows up to two more cancels and requires none. After a clear, the cancel that a
+  visit before the clear must send is not required, because a visit that marks nothing shows at no
+  port (walk_write_passed checks that count). A WRITE's lap counts in the gate cancel order check
+  from its acceptance rather than from its slot.
 - The key ownership proofs of the open-order and position tables (make formal) are bounded at 19
   cycles from reset, with small key and value ranges and register WRITEs of invalid rows only. The
   concurrent checker of the same property runs in every top-level test. The walk-end bound is
