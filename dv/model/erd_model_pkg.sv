@@ -812,6 +812,12 @@ package erd_model_pkg;
       return set >= previous || order_wraps <= st.walk_laps;
     endfunction
 
+    // WRITEs whose entry's count of gate cancels was decided, and those still waiting.
+    function void write_decisions(output int unsigned decided, output int unsigned waiting);
+      decided = write_visit_before.size();
+      waiting = write_doubts.size();
+    endfunction
+
     // A walk ends only when its last gate cancel has been taken into the skid buffer. More cancels
     // due than the skid buffer and the port can hold therefore show as a walk.
     function bit walk_due(longint unsigned cycle);

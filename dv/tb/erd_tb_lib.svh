@@ -669,6 +669,8 @@ function automatic void reason_summary();
 endfunction
 
 task automatic final_checks();
+  int unsigned decided;
+  int unsigned waiting;
   if (u_scoreboard.egress_mid) tb_error("egress record left half sent");
   if (u_scoreboard.audit_mid) tb_error("audit record left half sent");
   if (model.egress_q.size() != 0)
@@ -690,6 +692,13 @@ task automatic final_checks();
              gate_cancels_seen,
              audit_cancels_seen
              ));
+  model.write_decisions(decided, waiting);
+  if (decided != 0 || waiting != 0)
+    tb_note($sformatf(
+            "open-order WRITEs with a cancel in doubt: %0d decided from a visit slot, %0d left open",
+            decided,
+            waiting
+            ));
   check_counters();
   if (model.invariant_errors != 0)
     tb_error($sformatf("reference model reported %0d invariant errors", model.invariant_errors));

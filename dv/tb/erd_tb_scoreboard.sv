@@ -419,7 +419,7 @@ module erd_tb_scoreboard
     slot = 0;
     foreach (tod_log[logged]) begin
       if (tod_log[logged] !== timestamp || !streams_open || logged < open_cycle) continue;
-      window_end = logged + (PHASES - 1) - (logged - open_cycle) % PHASES;
+      window_end = logged + longint'(PHASES - 1) - (logged - open_cycle) % longint'(PHASES);
       if (windows == 0 || window_end != slot) windows++;
       slot = window_end;
       tb_debug($sformatf("gate cancel tod %0d shown in cycle %0d, phase %0d", timestamp, logged,
