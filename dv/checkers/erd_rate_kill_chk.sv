@@ -49,6 +49,15 @@ module erd_rate_kill_chk
     input order_beat0_t kill_ingress_cancel_record,
     input logic         ingress_kill_cancel_ready,
 
+    // Egress ports of the gate, for the walk's last gate cancel. Only the gate-originated bit of
+    // tuser is read.
+    input logic                         m_egress_tvalid,
+    input logic                         m_egress_tready,
+    input logic                         m_egress_tlast,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [EGRESS_USER_WIDTH-1:0] m_egress_tuser,
+    // verilator lint_on UNUSEDSIGNAL
+
     // internal
     input logic [PHASES-1:0] phase_one_hot_q,
     input logic kill_pin_sync,
@@ -81,6 +90,9 @@ module erd_rate_kill_chk
   // With egress ready, walking is 0 from 20 cycles after the walk's last visit.
   localparam int WALK_TAIL = 20;
   localparam int TAIL_WIDTH = $clog2(WALK_TAIL + 1);
+
+  // Gate cancels between the walker's queue and egress: the skid buffer's records and one more.
+  localparam int UNSHOWN_WIDTH = $clog2(SKID_DEPTH + 1) + 1;
 
   logic window_end;
   logic visit_result;
@@ -177,6 +189,40 @@ module erd_rate_kill_chk
       fresh_launch_q <= walker_start || (fresh_launch_q && !ingress_kill_visit_taken);
       if (ingress_kill_visit_taken || walker_restart) since_launch_q <= '0;
       else if (since_launch_q != TAIL_WIDTH'(WALK_TAIL)) since_launch_q <= since_launch_q + 1'b1;
+    end
+  end
+
+  // WALK END
+  // A gate cancel shows on egress in the first cycle its beat 0 is valid. Egress keeps the order in
+  // which the walker's queue let go of its cancels, so while any of them has not shown, the newest
+  // one has not.
+  logic egress_second_q;
+  logic egress_head_waiting_q;
+  logic cancel_shown;
+  logic cancel_taken;
+  logic [UNSHOWN_WIDTH-1:0] cancel_unshown_q;
+  logic walk_sent_q;
+  logic [TAIL_WIDTH-1:0] since_visit_q;
+
+  assign cancel_shown = m_egress_tvalid && m_egress_tuser[0] && !egress_second_q
+      && !egress_head_waiting_q;
+  assign cancel_taken = kill_ingress_cancel_valid && ingress_kill_cancel_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_second_q       <= 1'b0;
+      egress_head_waiting_q <= 1'b0;
+      cancel_unshown_q      <= '0;
+      walk_sent_q           <= 1'b0;
+      since_visit_q         <= TAIL_WIDTH'(WALK_TAIL);
+    end else begin
+      if (m_egress_tvalid && m_egress_tready) egress_second_q <= !m_egress_tlast;
+      egress_head_waiting_q <= m_egress_tvalid && !m_egress_tready && !egress_second_q;
+      cancel_unshown_q <= cancel_unshown_q + UNSHOWN_WIDTH'(cancel_taken)
+          - UNSHOWN_WIDTH'(cancel_shown);
+      walk_sent_q <= kill_regs_walking_q && (walk_sent_q || cancel_taken);
+      if (ingress_kill_visit_taken) since_visit_q <= '0;
+      else if (since_visit_q != TAIL_WIDTH'(WALK_TAIL)) since_visit_q <= since_visit_q + 1'b1;
     end
   end
 
@@ -360,6 +406,17 @@ module erd_rate_kill_chk
       kill_regs_walking_q && !walker_active_q && !walker_start && cancel_fill_count != '0
       && !(cancel_fill_count == CREDIT_WIDTH'(1) && kill_ingress_cancel_valid
       && ingress_kill_cancel_ready) |=> kill_regs_walking_q);
+
+  // Walking falls by 20 cycles after the last visit's slot, or later only while the walk's last
+  // gate cancel has not yet been valid on egress. The bound is checked with egress stalled too,
+  // because a cancel cannot be valid on egress before it has left the walker's queue.
+  walk_end_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      kill_regs_walking_q
+  ) |-> since_visit_q < TAIL_WIDTH'(WALK_TAIL) || (walk_sent_q && cancel_unshown_q != '0));
+  cancel_shown_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_shown |-> cancel_unshown_q != '0 || cancel_taken);
 
   // CANCEL QUEUE
   cancel_room_a :
