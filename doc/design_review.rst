@@ -282,7 +282,10 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
        from phase 2.
      - low
      - None in the design. Only the round's order and report decide them. The loop notes say so.
-     - no test
+     - top test walk_dropped_visit (a visit dropped from phase 2 of its round with an order of its
+       set in that round and the round before, and a visit dropped behind a report and an order of
+       its set in the round its merge meets, with another order of the set in its own round);
+       cover point cover_walker_dropped_visit_busy_set
    * - WK6
      - A restart in a phase-3 cycle that also launched a visit set the lap end one set past that
        visit, so the set was visited again at the end of the lap.

@@ -186,6 +186,13 @@ Tests
      - A client cancel of the entry that the lap's first visit would mark, arriving from three cycles
        before the kill write to one cycle after it, in a walk from idle and in a lap that begins in
        the middle of a walk. The test counts the cases whose cancel shares the window of that visit
+   * - walk_dropped_visit
+     - A set with two entries of a killed account, whose first visit leaves one and drops the visits
+       behind it, and one killed entry in the next set. The visit of that set is dropped either from
+       phase 2 of its round, with orders of the set in its own round and the round before, or one
+       window later behind a fill of the set's killed entry and an order of the set, with another
+       order of the set in its own round. Report and orders arrive in either order and in one cycle.
+       The three entries must get one gate cancel each, in set and way order
    * - walk_write_passed
      - An entry of a killed account written back with both cancel flags clear before the walk's
        visit of its set, while that visit is in flight and after the walk has passed the set. It
@@ -328,18 +335,20 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        with entries left visited again and the visits in between dropped, a new lap after an
        exchange reject of a cancel, a kill during a walk extends it, gate cancels in set order from
        set 0 with one return per extension and in way order within a set, STATUS.walking held while
-       gate cancels wait for egress and down within 20 cycles of the walk's last visit (bound
-       checker) and by ts + 4V + 20 with no traffic, no visit before init, a new lap after a WRITE
+       gate cancels wait for egress and down by 20 cycles after the walk's last visit or once its
+       last gate cancel is valid on egress (bound checker, every walk) and by ts + 4V + 20 with no
+       traffic, no visit before init, a new lap after a WRITE
        of an open order while a kill bit is set, which marks a written-back entry again, a client
        cancel that takes the entry a visit would mark
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
-       walk_rate, walk_client_cancel, walk_write_passed, walk_write_settle, walk_clear_rekill,
-       random_mix, random_full
+       walk_rate, walk_client_cancel, walk_dropped_visit, walk_write_passed, walk_write_settle,
+       walk_clear_rekill, random_mix, random_full
      - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
-       cover_walker_visit_dropped, cover_kill_during_walk,
+       cover_walker_visit_dropped, cover_walker_dropped_visit_busy_set, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,
        cover_walker_visit_with_client_cancel, cover_audit_gate_cancel,
-       cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk
+       cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk,
+       cover_walk_end_after_gate_cancel
    * - S16
      - Registers and counters, refused commands with SLVERR
      - smoke (final checks), commit, max_age_readback, register_readback
@@ -531,6 +540,9 @@ there breaks the coverage build, which is intended.
      - a walker visit leaves markable entries in its set
    * - cover_walker_visit_dropped
      - a walker visit launched after a visit that left entries is dropped
+   * - cover_walker_dropped_visit_busy_set
+     - a dropped walker visit shares its round with an order of the visited set, and the round
+       before held a report that hit an entry of that set
    * - cover_walker_visit_with_order
      - a walker visit and an order share a window
    * - cover_walker_visit_with_client_cancel
@@ -542,6 +554,9 @@ there breaks the coverage build, which is intended.
    * - cover_gate_cancel_stalled_walk
      - during a walk, a gate cancel waits for the skid buffer while egress holds a beat without
        ready
+   * - cover_walk_end_after_gate_cancel
+     - STATUS.walking falls more than 20 cycles after the slot of the walk's last visit, held by a
+       gate cancel
    * - cover_session_bucket_one_token
      - a new order or replace finds exactly one token in its session bucket after the refill
    * - cover_session_bucket_one_short

@@ -64,6 +64,7 @@ bind erd_gate erd_cover u_erd_cover (
     .regs_kill_write_value     (regs_kill_write_value),
     .regs_kill_write_mask      (regs_kill_write_mask),
     .kill_regs_walking_q       (kill_regs_walking_q),
+    .ingress_kill_visit_taken  (ingress_kill_visit_taken),
     .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
     .ingress_kill_cancel_ready (ingress_kill_cancel_ready),
     .skid_free_count           (u_ingress.skid_free_count),

@@ -81,6 +81,7 @@ module erd_cover
     input logic                 regs_kill_write_value,
     input logic  [SESSIONS-1:0] regs_kill_write_mask,
     input logic                 kill_regs_walking_q,
+    input logic                 ingress_kill_visit_taken,
     input logic                 kill_ingress_cancel_valid,
     input logic                 ingress_kill_cancel_ready,
 
@@ -102,6 +103,8 @@ module erd_cover
   localparam int unsigned FULL_RATE_WINDOWS = 16;
   localparam int unsigned RUN_WIDTH = 5;
   localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
+  localparam int unsigned WALK_TAIL = 20;  // cycles from the last visit's slot to the walk's end
+  localparam int TAIL_WIDTH = $clog2(WALK_TAIL + 1);
 
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
   default clocking @(posedge clk);
@@ -355,6 +358,36 @@ module erd_cover
     end
   end
 
+  // DROPPED VISIT BESIDE TRAFFIC
+  // Keeps the set of the last round's report when it hit an entry, for the round of the next visit.
+  logic report_hit_before_q;
+  logic [OPEN_SET_WIDTH-1:0] report_set_before_q;
+  logic visit_dropped_l5;
+
+  always_ff @(posedge clk or negedge gate_rst_n) begin
+    if (!gate_rst_n) begin
+      report_hit_before_q <= 1'b0;
+      report_set_before_q <= '0;
+    end else if (result_l5) begin
+      report_hit_before_q <= report_hit_l5;
+      report_set_before_q <= open_set_hash(
+          SESSION_INDEX_WIDTH'(report_w5_lane.session), report_w5_lane.client_order_id
+      );
+    end
+  end
+
+  assign visit_dropped_l5 = result_l5 && report_w5_lane.kind == EVENT_VISIT
+      && report_w5_lane.visit_generation != kill_otable_visit_generation_q;
+
+  // WALK END
+  logic [TAIL_WIDTH-1:0] since_visit_q;
+
+  always_ff @(posedge clk or negedge gate_rst_n) begin
+    if (!gate_rst_n) since_visit_q <= TAIL_WIDTH'(WALK_TAIL);
+    else if (ingress_kill_visit_taken) since_visit_q <= '0;
+    else if (since_visit_q != TAIL_WIDTH'(WALK_TAIL)) since_visit_q <= since_visit_q + 1'b1;
+  end
+
   // TIME OF DAY
   // A wrap moves forward by less than 2^63 modulo 2^64. A larger move is a step back.
   logic [TOD_WIDTH-1:0] tod_before_q;
@@ -584,8 +617,13 @@ module erd_cover
   cover property (result_l5 && report_w5_lane.kind == EVENT_VISIT
       && otable_kill_visit_left_l5 != '0);
   cover_walker_visit_dropped :
-  cover property (result_l5 && report_w5_lane.kind == EVENT_VISIT
-      && report_w5_lane.visit_generation != kill_otable_visit_generation_q);
+  cover property (visit_dropped_l5);
+  cover_walker_dropped_visit_busy_set :
+  cover property (visit_dropped_l5 && well_formed(
+      ingress_all_order_w5, EVENT_ORDER
+  ) && open_set_hash(
+      SESSION_INDEX_WIDTH'(ingress_all_order_w5.session), ingress_all_order_w5.client_order_id
+  ) == visit_set_l5 && report_hit_before_q && report_set_before_q == visit_set_l5);
   cover_walker_visit_with_client_cancel :
   cover property (window_start && ingress_all_report_w4.kind == EVENT_VISIT
       && ingress_all_order_w4.kind == EVENT_ORDER
@@ -601,6 +639,8 @@ module erd_cover
   cover_gate_cancel_stalled_walk :
   cover property (kill_regs_walking_q && kill_ingress_cancel_valid && !ingress_kill_cancel_ready
       && m_egress_tvalid && !m_egress_tready);
+  cover_walk_end_after_gate_cancel :
+  cover property ($fell(kill_regs_walking_q) && since_visit_q == TAIL_WIDTH'(WALK_TAIL));
 
   // TOKEN BUCKETS
   // The session level is refilled and clamped at L2 of the order's round.

@@ -323,6 +323,7 @@ module erd_tb_top;
   `include "walk_write_remark.svh"
   `include "walk_rate.svh"
   `include "walk_client_cancel.svh"
+  `include "walk_dropped_visit.svh"
   `include "walk_write_passed.svh"
   `include "refused_write_commit.svh"
   `include "walk_clear_rekill.svh"
@@ -358,7 +359,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[38] = '{
+  localparam string test_names[39] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -391,6 +392,7 @@ module erd_tb_top;
       "walk_write_remark",
       "walk_rate",
       "walk_client_cancel",
+      "walk_dropped_visit",
       "walk_write_passed",
       "refused_write_commit",
       "walk_clear_rekill",
@@ -658,6 +660,13 @@ module erd_tb_top;
     if (selected("walk_client_cancel")) begin
       #0;
       test_walk_client_cancel();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_dropped_visit")) begin
+      #0;
+      test_walk_dropped_visit();
       finish_test();
     end
 
