@@ -305,7 +305,7 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
        to mark does not have.
      - low
      - That bound applies only when the walk sends a gate cancel.
-     - top test walk_rate
+     - top test walk_rate; assertion walk_end_bound_a of the walker checker in every top-level test
    * - WK9
      - Three killed entries in ways 0 to 2 and visits of their set in adjacent rounds. The second
        visit merged the rows of ways 0 and 1 before the first one marked way 0, so at L0 it saw ways

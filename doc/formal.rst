@@ -432,7 +432,9 @@ Not covered
 * The walk-end bound of a walk that a new kill, a cancel reject or an open-order WRITE extends, and
   of a walk whose gate cancels wait for egress. The proof assumes none of these, and the SVA checker
   skips such walks. The specification's form ts + 4V + 20 is only derived from the proved one, not
-  asserted.
+  asserted. The form that counts from the walk's last visit is asserted in simulation for every
+  walk, extended or not and with gate cancels waiting or not (``walk_end_bound_a`` in
+  ``erd_rate_kill_chk``).
 * The walker's environment itself. The order table is not in the proof, so the result timing, the
   quiet dropped visits and the falling counts of markable entries are assumptions, checked only in
   simulation (``erd_rate_kill_chk`` and ``erd_kill_walker_formal_chk``). The first live visit of a

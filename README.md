@@ -183,5 +183,3 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
-- The bound of STATUS.walking after the walk's last visit is checked in every test only when no
-  gate cancel waits (bound checker), and with gate cancels only in walk_rate.
