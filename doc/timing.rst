@@ -263,7 +263,11 @@ Every top gets the same constraints:
 * ``clk`` at 2,353 ps. A combinational top has no ``clk`` port and gets a virtual clock of that
   period for its port delays.
 * Every other input and every output has a maximum delay of 706 ps and a minimum delay of 20 ps
-  against ``clk``.
+  against ``clk``. The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
+  are driven and sampled inside the gate by flops on the same clock tree as its own, so a unit with
+  flops times them from the clock arrival at one of its flops (``-reference_pin``). That flop is the
+  first by name among those that reach an output. Before the clock tree step this is the ideal
+  edge, and after it the arrival carries the tree's delay at each corner.
 * Setup is signed off at the slow corner (WC) and hold at the fast corner (BC).
 * ``kill_pin`` is a false path because ``erd_sync`` samples it. The gate's ``rst_n``, which is
   ``async_rst_n`` of ``erd_reset_sync``, is a false path because the synchronizer releases it. A
