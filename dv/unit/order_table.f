@@ -1,3 +1,9 @@
+// Without the passes that can fold a one-line fault out of the model's class header, which makes
+// a mutant row recompile the whole testbench
+-fno-life
+-fno-life-post
+-fno-dfg
+-fno-localize
 rtl/erd_pkg.sv
 rtl/erd_phase_ring.sv
 rtl/erd_sram_sp.sv

@@ -103,10 +103,10 @@ run on two cores (see Known issues).
 
 make mutants fits because each row builds on one compile job with ccache (installed by .ci/run)
 serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
-the top-level testbench is verilated without the passes that would change the model's shared class
-header (for make test too, so that its build fills the cache), and a row stops at the first seed
-that kills it. A top-level run that hangs is stopped by the testbench watchdog at the cycle bound
-that dv/tests/test_list gives it. A proof is limited to 600 s on one core.
+the top-level and open-order testbenches are verilated without the passes that would change the
+model's shared class header (for make test too, so that its builds fill the cache), and a row stops
+at the first seed that kills it. A top-level run that hangs is stopped by the testbench watchdog at
+the cycle bound that dv/tests/test_list gives it. A proof is limited to 600 s on one core.
 
 make pnr lays out the whole gate with every table cut to 4,096 entries. At that size the gate still
 has 602,631 cells, far more than routes on a 24 GB machine, so its units are also laid out one at a
@@ -164,9 +164,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   is suspected, but a netlist fault is not ruled out. The reset check from X was not run on that
   netlist.
 - The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
-  and their tests, so a run of the current tree on two cores is expected to take about 6,100 s,
-  above the 6,000 s aimed at. It was not measured. The top-level runs are compiled without C++
-  optimization, and compiling the model at -O1 is the next step to try.
+  and their tests, so a run on two cores was expected to take about 6,100 s, above the 6,000 s aimed
+  at. The open-order unit testbench is now verilated without the life, DFG and localize passes
+  (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class header and recompiled it
+  whole. make mutants ROWS="m37 m49 m50", after make unit-test of that testbench alone, went from
+  724 to 182 s of CPU, with the rows at 54, 40 and 56 s against 230, 230 and 236 s, while the
+  open-order unit run takes 5.6 s of CPU instead of 2.5 s. The whole .ci/run has not been measured
+  since.
 - The reference model allows, without requiring, a second gate cancel for an entry written back
   with both cancel flags clear while a gate cancel of it is still due and not yet seen on egress,
   because the visit that marked it may apply before or after the WRITE, and likewise for a kill from
