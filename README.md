@@ -171,6 +171,17 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   724 to 182 s of CPU, with the rows at 54, 40 and 56 s against 230, 230 and 236 s, while the
   open-order unit run takes 5.6 s of CPU instead of 2.5 s. The whole .ci/run has not been measured
   since.
+- Rows m44 and m46 (booth) and m45 (exposure) also change their testbench's class header, so each
+  recompiles its testbench. The same passes turned off would cost more run time than they save
+  (booth run 171 s instead of 47 s, exposure run 81 s instead of 59 s), so those testbenches keep
+  them.
+- The top-level model is still compiled at -O0. The C++ file of the test coroutine (34 MB) took more
+  than 723 s of CPU at -O1 without finishing, against 172 s at -O0. A build with that file at -O0
+  and the rest at -O1 was stopped after 30 of its 146 objects, so its build time, its run speed and
+  the cost of mutant rows that recompile model files at -O1 are not known. At -O0 the build command
+  of make top-test takes 1,012 s of CPU with an empty cache and 87 s with a full one, and ten runs
+  of the list took 267 s, about 1.1 s per 1,000 cycles of their bounds, or roughly 3,250 s for the
+  whole list by that rate.
 - The reference model allows, without requiring, a second gate cancel for an entry written back
   with both cancel flags clear while a gate cancel of it is still due and not yet seen on egress,
   because the visit that marked it may apply before or after the WRITE, and likewise for a kill from
