@@ -103,10 +103,10 @@ run on two cores (see Known issues).
 
 make mutants fits because each row builds on one compile job with ccache (installed by .ci/run)
 serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
-the top-level testbench is verilated without the passes that would change the model's shared class
-header (for make test too, so that its build fills the cache), and a row stops at the first seed
-that kills it. A top-level run that hangs is stopped by the testbench watchdog at the cycle bound
-that dv/tests/test_list gives it. A proof is limited to 600 s on one core.
+the top-level and open-order testbenches are verilated without the passes that would change the
+model's shared class header (for make test too, so that its builds fill the cache), and a row stops
+at the first seed that kills it. A top-level run that hangs is stopped by the testbench watchdog at
+the cycle bound that dv/tests/test_list gives it. A proof is limited to 600 s on one core.
 
 make pnr lays out the whole gate with every table cut to 4,096 entries. At that size the gate still
 has 602,631 cells, far more than routes on a 24 GB machine, so its units are also laid out one at a
@@ -165,9 +165,24 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   is suspected, but a netlist fault is not ruled out. The reset check from X was not run on that
   netlist.
 - The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
-  and their tests, so a run of the current tree on two cores is expected to take about 6,100 s,
-  above the 6,000 s aimed at. It was not measured. The top-level runs are compiled without C++
-  optimization, and compiling the model at -O1 is the next step to try.
+  and their tests, so a run on two cores was expected to take about 6,100 s, above the 6,000 s aimed
+  at. The open-order unit testbench is now verilated without the life, DFG and localize passes
+  (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class header and recompiled it
+  whole. make mutants ROWS="m37 m49 m50", after make unit-test of that testbench alone, went from
+  724 to 182 s of CPU, with the rows at 54, 40 and 56 s against 230, 230 and 236 s, while the
+  open-order unit run takes 5.6 s of CPU instead of 2.5 s. The whole .ci/run has not been measured
+  since.
+- Rows m44 and m46 (booth) and m45 (exposure) also change their testbench's class header, so each
+  recompiles its testbench. The same passes turned off would cost more run time than they save
+  (booth run 171 s instead of 47 s, exposure run 81 s instead of 59 s), so those testbenches keep
+  them.
+- The top-level model is still compiled at -O0. The C++ file of the test coroutine (34 MB) took more
+  than 723 s of CPU at -O1 without finishing, against 172 s at -O0. A build with that file at -O0
+  and the rest at -O1 was stopped after 30 of its 146 objects, so its build time, its run speed and
+  the cost of mutant rows that recompile model files at -O1 are not known. At -O0 the build command
+  of make top-test takes 1,012 s of CPU with an empty cache and 87 s with a full one, and ten runs
+  of the list took 267 s, about 1.1 s per 1,000 cycles of their bounds, or roughly 3,250 s for the
+  whole list by that rate.
 - The reference model counts the gate cancels of an entry written back with both cancel flags
   clear while a kill bit is set from the audit record of the entry's next gate cancel, which places
   its visit before or after the WRITE's report slot. A second cancel is still allowed without being
