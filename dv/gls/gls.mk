@@ -6,6 +6,13 @@ GLS_DIR := $(BUILD)/gls
 CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELLS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 
+# The library's flops are UDP tables, which Verilator lowers to blocking writes in one clocked
+# block per edge, so a flop can take the value that another flop has stored in the same edge. The
+# Verilator build reads the flop models of dv/gls/cells in place of the sequential library, and
+# fails if the netlist uses a sequential cell that has no model there. Icarus keeps the library.
+SEQ_CELLS = $(wildcard $(CELL_DIR)/*SEQ_RVT*.v)
+VERILATOR_CELLS = $(filter-out $(SEQ_CELLS),$(CELLS)) $(wildcard dv/gls/cells/*.v)
+
 # NETLIST points at an existing netlist of the gate at ERD_SIZE_PNR. Without it, the flow's own
 # synthesis at that size runs first in the build folder, or finds its netlist up to date.
 FLOW_NETLIST := $(BUILD)/syn/results/asap7/erd_gate_PNR/base/1_2_yosys.v
@@ -71,13 +78,19 @@ sim:
 	@mkdir -p $(GLS_DIR)/sim
 	@sed '/checkers/d' dv/tb/tb.f > $(GLS_DIR)/sim/tb.f
 	@grep -v '^[-+]' $(GLS_DIR)/sim/tb.f > $(GLS_DIR)/sim/top_only.txt
+	@sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(SEQ_CELLS) | sort -u > $(GLS_DIR)/sim/seq_cells.txt
+	@grep -oE '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' $(GLS_NETLIST) | tr -d ' ' | sort -u | \
+	  comm -12 - $(GLS_DIR)/sim/seq_cells.txt > $(GLS_DIR)/sim/seq_used.txt
+	@missing=$$(for cell in $$(cat $(GLS_DIR)/sim/seq_used.txt); do \
+	  [ -e dv/gls/cells/$$cell.v ] || echo $$cell; done); \
+	if [ -n "$$missing" ]; then echo "FAIL gls cells: no model in dv/gls/cells for" $$missing; exit 1; fi
 	@rm -rf $(GLS_DIR)/sim/netlist
 	@if ! python3 dv/gls/hier_blocks.py --min-cells $(GLS_HIER_CELLS) --split $(GLS_DIR)/sim/netlist \
 	      $(GLS_NETLIST) > $(GLS_DIR)/sim/blocks.vlt 2> $(GLS_DIR)/sim/blocks.log; then \
 	  echo "FAIL gls blocks (see $(GLS_DIR)/sim/blocks.log)"; exit 1; fi
 	@if ! $(TIME) dv/gls/build_blocks.sh $(GLS_DIR)/sim/obj $(JOBS) $(GLS_DIR)/sim/top_only.txt \
 	      $(GLS_VERILATOR) --build-jobs 1 $(GLS_DIR)/sim/blocks.vlt rtl/erd_pkg.sv \
-	      -y $(GLS_DIR)/sim/netlist +libext+.v $(CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
+	      -y $(GLS_DIR)/sim/netlist +libext+.v $(VERILATOR_CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
 	      -Mdir $(GLS_DIR)/sim/obj -o Verd_tb_top > $(GLS_DIR)/sim/build.log 2>&1; then \
 	  echo "FAIL gls build (see $(GLS_DIR)/sim/build.log)"; exit 1; fi
 	@fail=0; \
