@@ -40,7 +40,7 @@ GLS_HIER_CELLS ?= 10000
 
 TIME := /usr/bin/time -v
 
-.PHONY: all netlist sim reset
+.PHONY: all netlist flops sim reset
 
 all: netlist
 	@pass=0; fail=0; \
@@ -71,10 +71,22 @@ reset:
 	  echo "PASS gls reset"; \
 	else echo "FAIL gls reset (see $(GLS_DIR)/reset/*.log)"; exit 1; fi
 
+# FLOP MODELS
+# Chains of the flop models and the reset synchronizer must move one stage per edge. The library's
+# own tables fail this check in Verilator.
+flops:
+	@mkdir -p $(GLS_DIR)/flops
+	@if $(GLS_VERILATOR) --build dv/gls/erd_gls_flop_chain.sv $(VERILATOR_CELLS) \
+	      --top-module erd_gls_flop_chain -Mdir $(GLS_DIR)/flops/obj > $(GLS_DIR)/flops/build.log 2>&1 && \
+	    $(GLS_DIR)/flops/obj/Verd_gls_flop_chain +verilator+rand+reset+2 > $(GLS_DIR)/flops/run.log 2>&1 && \
+	    grep -q '^GLS FLOPS PASSED' $(GLS_DIR)/flops/run.log; then \
+	  echo "PASS gls flops"; \
+	else echo "FAIL gls flops (see $(GLS_DIR)/flops/*.log)"; exit 1; fi
+
 # SCOREBOARD TESTS
 # The testbench and reference model are built at the netlist's size. The bound checkers look
 # into RTL modules that the netlist no longer has, so their file list is left out.
-sim:
+sim: flops
 	@mkdir -p $(GLS_DIR)/sim
 	@sed '/checkers/d' dv/tb/tb.f > $(GLS_DIR)/sim/tb.f
 	@grep -v '^[-+]' $(GLS_DIR)/sim/tb.f > $(GLS_DIR)/sim/top_only.txt
