@@ -656,7 +656,8 @@ Gate-level test
 
 ``make gls`` simulates the netlist of the 4,096-entry build (``ERD_SIZE_PNR``) with the ASAP7 RVT
 cell models and ``empty.v`` from the flow's ``platforms/asap7/verilog/stdcell``, read where they
-lie, and with our models of the ``fakeram7`` macros. The netlist is ``1_2_yosys.v`` of the flow's
+lie, and with our models of the ``fakeram7`` macros. Verilator reads our own flop models in place
+of the sequential library (see below). The netlist is ``1_2_yosys.v`` of the flow's
 synthesis at that size in ``build/syn``, which the target runs first through
 ``make -C syn synth-pnr`` (the flow finds it up to date if it is). ``NETLIST=<file>`` names an
 existing netlist instead, and the target fails if the netlist is missing. The target is outside CI
@@ -696,8 +697,26 @@ the whole netlist took over 4 GB for parsing alone, and one that also reads the 
 reference model takes about 4 GB and a minute more than the 0.3 GB and 19 s of a 10,835-cell block
 without them.
 
-The scoreboard part was run on the netlist of ``make -C syn synth-pnr`` on commit 214feef, which took
-55:46 at a peak of 1.95 GB (``/usr/bin/time``) beside other builds. It has 605,717 standard cells,
+The library's flops are UDP tables. Verilator 5.052 turns the tables of the flops on one clock into
+blocking writes of each table's output in one function, in an order it chooses, so a flop that is
+updated after the flop driving its ``D`` takes that flop's new value in the same edge. The
+Verilator builds therefore read ``dv/gls/cells``, which models the two flops the netlist uses
+(``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) with nonblocking assignments, in place
+of the ``SEQ`` file of the library. The target fails before the netlist build if the netlist holds
+another cell of that file. ``DFFASRHQNx1`` is modelled without the library's release of ``SETN``
+while ``RESETN`` is low, because synthesis ties one of the two pins high (``SETN`` on 15,338 flops
+and ``RESETN`` on 16 in the netlist of commit 214feef). Icarus schedules the tables correctly, and
+the reset check keeps the library's models for their X handling.
+
+The scoreboard part starts with ``dv/gls/erd_gls_flop_chain.sv``, which drives a one-cycle pulse
+through four-flop chains of both cells, with an ``INVx1`` after each ``QN`` as synthesis leaves it,
+and releases a copy of the netlist's reset synchronizer. Every stage must take the pulse exactly one
+edge after the one before, and the synchronizer must release on the second edge. With the
+library's tables the synchronizer released on the first edge, and the pulse reached the first two
+stages of the reset chain in the same edge and never reached the third.
+
+The scoreboard part was first run on the netlist of ``make -C syn synth-pnr`` on commit 214feef,
+whose synthesis took 55:46 at a peak of 1.95 GB (``/usr/bin/time``) beside other builds. It has 605,717 standard cells,
 63,279 of them flops, and 89 macros. The build of ``make -f dv/gls/gls.mk sim`` with ``JOBS=4``
 verilated the 26 blocks and the top level in 1,507 s of Verilator time, at a peak of 1.85 GB in one
 run (``u_order_table``, 56,138 cells, 216 s), and the top level with the testbench took 181 s at
@@ -708,13 +727,20 @@ compiles one block at a time.
 
 The build finished in 39:46 at a peak of 6.7 GB, which is the compile of the top level (one C++
 group holding the testbench, the model and the 12,252 cells outside the blocks, at ``-O0``).
-``smoke`` on seed 1 then failed on the netlist after 10:46 at one core (0.15 GB). The streams opened
-4,097 cycles after reset release, where the RTL at this size opens them after 4,098 and the
-testbench requires init to have finished first, and an AXI4-Lite write was still waiting for its
-response when the watchdog stopped the run at cycle 8,840. The same test passes on the RTL at this
-size in 5,214 cycles. A release one cycle early is what a register chain would show if a flop
-model took its neighbour's new value in the same clock edge, so a race of the cell models in
-Verilator is suspected, but the failure was not diagnosed.
+``smoke`` on seed 1 then failed after 10:46 at one core (0.15 GB). The streams opened 4,097 cycles
+after reset release, where the RTL at this size opens them after 4,098, and an AXI4-Lite write was
+still waiting for its response when the watchdog stopped the run at cycle 8,840. That build still
+read the library's flop tables. In the netlist, the reset synchronizer is two ``DFFASRHQNx1``
+flops with an ``INVx1`` on each ``QN``, and the flop chain check above releases that pair on the
+first edge with the library's tables, which is the one cycle by which the streams opened early.
+
+We then built the same netlist again with the flop models of ``dv/gls/cells``, from a work tree at
+214feef with the current ``dv/gls`` files, through ``make -f dv/gls/gls.mk sim`` with
+``JOBS=2`` on cores 2 to 7 (without the flop chain check, which was added after the build started
+and passes on its own). The build took 56:53 beside other builds, and its largest process peaked
+at 6.5 GB (``/usr/bin/time``). Sampled every 5 s, the build's processes together never held more
+than 6.3 GB, during the compile of the top level. ``smoke`` on seed 1 passed at cycle 5,214, as on
+the RTL, with the streams open 4,098 cycles after reset release. The run took 52 s and 67 MB.
 
 The reset check was not run again. We measured it on the netlist of the synthesis step of
 ``make pnr`` on commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
@@ -735,11 +761,16 @@ other builds, so the times are wall clock under load.
      - compile 1 min 35 s, run 1 h 54 min
      - 4,366
      - 6.9 GB compile, 2.5 GB run
-   * - ``smoke`` seed 1, Verilator, netlist of commit 214feef
+   * - ``smoke`` seed 1, Verilator, netlist of commit 214feef, library flop tables
      - failed
      - build 39 min 46 s, run 10 min 46 s
      - 8,840 (watchdog)
      - 6.7 GB build (top-level compile), 0.15 GB run
+   * - ``smoke`` seed 1, Verilator, netlist of commit 214feef, flop models of ``dv/gls/cells``
+     - passed
+     - build 56 min 53 s, run 52 s
+     - 5,214
+     - 6.5 GB build, 67 MB run
    * - ``smoke`` seed 1 on the RTL at ``ERD_SIZE_PNR``
      - passed
      - build 11 min 54 s, run 6 s
@@ -766,4 +797,5 @@ What was not run
 * The whole gate was not laid out again. Its best run stopped in global placement.
 * Of the unit layout tops, only ``erd_ref_price``, ``erd_check_eval`` and ``erd_bucket_update`` were
   run. The other 18 tops in the list above were not started.
-* The reset check of ``make gls`` was not run on the netlist of commit 214feef.
+* The reset check of ``make gls`` was not run on the netlist of commit 214feef, and no gate-level
+  test was run on a netlist of a later commit.

@@ -129,9 +129,9 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,593 of 2,594 (100.0%), branches 1,292 of 1,301 (99.3%), 113 of 113 cover points hit, over 147 passing runs on commit c688aef | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | erd_bucket_update met (0 DRC, 0 unrouted, +185.8 ps setup at WC, +73.3 ps hold at BC). erd_ref_price and erd_check_eval stopped in the clock tree step on hold at their input ports, not met. 18 tops not run (commit 214feef) | make pnr TOP=module, make pnr-row |
-| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | smoke seed 1 failed on the 605,717-cell netlist of commit 214feef: the streams opened one cycle early and an AXI4-Lite write got no response before the watchdog (cycle 8,840). Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
+| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | smoke seed 1 passed on the 605,717-cell netlist of commit 214feef at cycle 5,214, with the streams open 4,098 cycles after reset release as on the RTL. Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
 
-Only one unit layout has completed, and the scoreboard test of make gls fails on the netlist.
+Only one unit layout has completed.
 Timing, the layouts and the gate-level test are described in [doc/timing.rst](doc/timing.rst).
 
 ## Known issues
@@ -158,11 +158,11 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   the worst input paths are -423 ps (removal from rst_n) and -373 ps (hold) at WC. The unit port
   delays have to be referred to the clock tree delay, which is a change of the constraints. Only
   the combinational erd_bucket_update has been laid out to the end, and 18 tops have not been run.
-- smoke fails on the gate-level netlist of commit 214feef (make gls): the streams open 4,097 cycles
-  after reset is released against 4,098 on the RTL at that size, and an AXI4-Lite write never gets
-  its response. The cause has not been found. A race between flops of the cell models in Verilator
-  is suspected, but a netlist fault is not ruled out. The reset check from X was not run on that
-  netlist.
+- The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
+  (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
+  value another flop stored in the same edge. With the library's tables, smoke failed on the
+  netlist of commit 214feef. The flop models are two-state and leave X handling to the reset
+  check, which keeps the library in Icarus and was not run on that netlist.
 - The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
   and their tests, so a run of the current tree on two cores is expected to take about 6,100 s,
   above the 6,000 s aimed at. It was not measured. The top-level runs are compiled without C++
