@@ -742,6 +742,18 @@ at 6.5 GB (``/usr/bin/time``). Sampled every 5 s, the build's processes together
 than 6.3 GB, during the compile of the top level. ``smoke`` on seed 1 passed at cycle 5,214, as on
 the RTL, with the streams open 4,098 cycles after reset release. The run took 52 s and 67 MB.
 
+The same build then ran eleven more tests on seed 1, each with the bound of ``gls.mk`` (its row
+plus 3,840 cycles). ``static_checks``, ``reports``, ``exposure``, ``buckets``,
+``skid_backpressure``, ``kill``, ``commit`` and ``full_rate`` passed. ``walk_rate``,
+``kill_during_init``, ``reset_traffic`` and ``random_mix`` were stopped by the watchdog. These tests
+walk the open-order table, which has 1,024 sets at this size against 16 in the test build, or
+initialize more than once, so the 3,840 cycles added for one init do not cover them. The RTL at
+this size, built like the RTL row of the table below, stopped the first three at the same cycles
+with the same sources and AXI4-Lite state. With a bound of 60,000 cycles, ``walk_rate``,
+``kill_during_init`` and ``reset_traffic`` passed on the netlist at cycles 51,944, 24,318 and
+23,549, and the last two passed on the RTL at the same cycles. ``random_mix`` was not run again
+with a larger bound.
+
 The reset check was not run again. We measured it on the netlist of the synthesis step of
 ``make pnr`` on commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
 62,633 of them flops, and 89 macros (83 ``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The machine was shared with the layout and with
