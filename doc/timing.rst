@@ -748,8 +748,8 @@ plus 3,840 cycles). ``static_checks``, ``reports``, ``exposure``, ``buckets``,
 ``kill_during_init``, ``reset_traffic`` and ``random_mix`` were stopped by the watchdog. These tests
 walk the open-order table, which has 1,024 sets at this size against 16 in the test build, or
 initialize more than once, so the 3,840 cycles added for one init do not cover them. The RTL at
-this size, built like the RTL row of the table below, stopped the first three at the same cycles
-with the same sources and AXI4-Lite state. With a bound of 60,000 cycles, ``walk_rate``,
+this size, built like the RTL row of the table below, stopped all four at the same cycles with the
+same sources and AXI4-Lite state. With a bound of 60,000 cycles, ``walk_rate``,
 ``kill_during_init`` and ``reset_traffic`` passed on the netlist at cycles 51,944, 24,318 and
 23,549, and the last two passed on the RTL at the same cycles. ``random_mix`` was not run again
 with a larger bound.

@@ -166,8 +166,8 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
 - The watchdog bound of a make gls run adds 3,840 cycles for one init to its row in
   dv/tests/test_list. Tests that walk the 1,024-set open-order table of the netlist or initialize
   more than once need more. walk_rate, kill_during_init, reset_traffic and random_mix were stopped
-  by the watchdog on the netlist of commit 214feef, and the first three also on the RTL at that
-  size at the same cycles. The first three passed on the netlist with a larger bound.
+  by the watchdog on the netlist of commit 214feef, and also on the RTL at that size at the same
+  cycles. The first three passed on the netlist with a larger bound.
 - The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
   and their tests, so a run of the current tree on two cores is expected to take about 6,100 s,
   above the 6,000 s aimed at. It was not measured. The top-level runs are compiled without C++
