@@ -240,6 +240,38 @@ Tests
        still refill, an account-state WRITE with an order of its account in the window before, the
        same window (phases 0, 2 and 3) and the window after, read back, and an enabled order right
        after such a WRITE
+   * - lifecycle_limits
+     - Fills that flip a position's sign, with orders at, one below and one past the long and short
+       limits on each side of zero, replaces up and down after partial fills (one with the other
+       side field), a cancel with the other side field, credit at and one past its limit against a
+       replace of the filled leaves and a fill under a pending replace, a position set filled with
+       two loop and static rejects on a fifth key first, freed by a cancel ack and by a fill to
+       flat, and positions written at the ends of the 48-bit range against limits that need a
+       49-bit sum. Each verdict is held against the case's own reason as well as the model's
+   * - lifecycle_notional
+     - Prices at -2^39 and 2^39 - 1 with the largest multiplier, collar bounds in increments and in
+       basis points that pass the ends of the price range, notionals of 2^64 - 2^40, 2^64 - 1 and
+       exactly 2^64 against the maximum notional, ticks of 2^31 and 2^32 - 1 at the ends of the
+       range, fills and a replace ack at -2^39, and overfills that saturate the executed notional
+   * - lifecycle_reports
+     - One client order id from all 32 sessions, with duplicates, reports whose session, account or
+       instrument field matches an entry only in its low bits, cancels with the other side field
+       and reuse of the id after the cancel acks. Answers to a request the entry is not waiting for
+       (an ack or reject of a replace never asked, a reject of a new order with a replace pending,
+       a cancel ack answering a new order), late reports of closed orders, and a full fill ahead of
+       the cancel ack of a pending cancel, each followed by orders at the long limit. Last, fill
+       reports by quantity: a full fill below the live leaves, fills of 0, a partial fill of the
+       whole leaves, and a fill and an overfill of an entry with a replace pending
+   * - lifecycle_keys
+     - Cancels, replaces and reports of session 0, id 0, account 0 and instrument 0 on an empty
+       table, then that key and id 2^64 - 1 of sessions 30 and 31 in use, closed and reused. An
+       instrument row made invalid under an open order, then its fill and replace ack priced with
+       the invalid row's multiplier. An entry written with an instrument field past the instrument
+       count, filled and acked with a multiplier of 0. A cancel of quantity 0 at an unaligned price
+       with no reference, and replaces with the other side field on a short-sell restricted sale.
+       Account state written to 301 below 2^96 of credit, with orders at 2^96 - 1 and 2^96 against
+       credit limits of 2^96 - 1 and 2^96 - 2, and an overfill that takes the sum past 2^96. The
+       rows are read back at the end
 
 Requirements and coverage
 -------------------------
@@ -307,24 +339,25 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S9
      - Static reasons 0x03 to 0x12 and their priority, with the arithmetic of notional, tick, lot
        and both collar forms
-     - static_checks
+     - static_checks, lifecycle_notional, lifecycle_keys
      - cover_reason_gate_disabled to cover_reason_collar
    * - S10
      - Open orders: duplicate, unknown order, cancel pending, replace pending, full set, replace
        checked on its delta
      - reports, exposure, replace_down, random_full, same_round_*, round_set_way,
-       round_fill_pending_replace
+       round_fill_pending_replace, lifecycle_limits, lifecycle_reports, lifecycle_keys
      - cover_reason_duplicate, cover_reason_unknown_order, cover_reason_cancel_pending,
        cover_reason_replace_pending, cover_reason_order_set_full
    * - S11
      - Report effects on an entry, unknown reports counted, overfills counted
-     - reports, random_full
+     - reports, random_full, lifecycle_reports, lifecycle_keys
      - cover_ack_new, cover_ack_replace, cover_ack_cancel, cover_partial_fill, cover_full_fill,
        cover_cancel_ack, cover_unsolicited_cancel, cover_reject_new, cover_reject_replace,
        cover_reject_cancel, cover_report_unknown, cover_report_overfill
    * - S12
      - Position and credit checks, short-sell restriction, position set full, notional saturation
-     - exposure, short_sell, back_to_back, round_set_way, round_fill_replace_credit
+     - exposure, short_sell, back_to_back, round_set_way, round_fill_replace_credit,
+       lifecycle_limits, lifecycle_notional, lifecycle_keys
      - cover_reason_position_set_full, cover_reason_short_sell_restricted,
        cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
        cover_reason_credit_limit

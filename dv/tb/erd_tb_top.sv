@@ -331,6 +331,7 @@ module erd_tb_top;
   `include "walk_write_settle.svh"
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
+  `include "lifecycle_edges.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -420,6 +421,7 @@ module erd_tb_top;
     foreach (test_names[index]) if (test_names[index] == test_name) known = 1'b1;
     if (round_test_known(test_name)) known = 1'b1;
     if (coverage_test_known(test_name)) known = 1'b1;
+    if (lifecycle_test_known(test_name)) known = 1'b1;
     if (!known) begin
       tb_error($sformatf("no test named %s", test_name));
       finish_test();
@@ -710,6 +712,13 @@ module erd_tb_top;
     if (selected("bucket_disabled")) begin
       #0;
       test_bucket_disabled();
+      finish_test();
+    end
+
+  initial
+    if (lifecycle_test_selected()) begin
+      #0;
+      run_lifecycle_test();
       finish_test();
     end
 
