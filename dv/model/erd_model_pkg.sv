@@ -2557,25 +2557,23 @@ package erd_model_pkg;
           announce_session(session, data[session], cycle + KILL_WRITE_DELAY);
         end
       end else if (word == REG_KILL_ACCOUNT_INDEX) begin
-        st.kill_account_index = data;
+        // Only bits 15:0 are stored
+        st.kill_account_index = {16'b0, data[15:0]};
       end else if (word == REG_KILL_ACCOUNT) begin
         if (st.kill_account_index < ACCOUNTS) begin
           push_change(cycle + KILL_WRITE_DELAY, CHANGE_ACCOUNT, st.kill_account_index, data);
           announce_account(st.kill_account_index, data[0], cycle + KILL_WRITE_DELAY);
-        end else begin
-          // An index past the account count selects nothing.
-          last_write_exact = 1'b0;
         end
       end else if (word == REG_REF_MAX_AGE_LO) begin
         st.shadow_max_age[31:0] = data;
       end else if (word == REG_REF_MAX_AGE_HI) begin
         st.shadow_max_age[63:32] = data;
       end else if (word == REG_TABLE_SELECT) begin
-        st.table_select = data;
+        st.table_select = {29'b0, data[2:0]};
       end else if (word == REG_TABLE_ROW) begin
-        st.table_row = data;
+        st.table_row = {6'b0, data[TABLE_ROW_WAY+WAY_WIDTH-1:0]};
       end else if (word == REG_TABLE_COMMAND) begin
-        return table_command(cycle, data);
+        return table_command(cycle, {28'b0, data[3:0]});
       end else if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) begin
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         st.table_data[index] = data;
@@ -3080,12 +3078,12 @@ package erd_model_pkg;
         data  = st.kill_session;
         exact = kill_settled(cycle);
       end else if (word == REG_KILL_ACCOUNT_INDEX) begin
-        data = st.kill_account_index;
-        exact = st.kill_account_index < ACCOUNTS && !written_recently(word, cycle, REGISTER_SETTLE);
+        data  = st.kill_account_index;
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_KILL_ACCOUNT) begin
         data[0] = st.kill_account.exists(st.kill_account_index);
-        exact = kill_settled(cycle) && st.kill_account_index < ACCOUNTS &&
-            !written_recently(REG_KILL_ACCOUNT_INDEX, cycle, REGISTER_SETTLE);
+        exact = kill_settled(cycle) && !written_recently(REG_KILL_ACCOUNT_INDEX, cycle,
+                                                         REGISTER_SETTLE);
       end else if (word == REG_REF_MAX_AGE_LO) begin
         data  = st.shadow_max_age[31:0];
         exact = !written_recently(word, cycle, REGISTER_SETTLE);
@@ -3094,10 +3092,10 @@ package erd_model_pkg;
         exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_SELECT) begin
         data  = st.table_select;
-        exact = st.table_select < 8 && !written_recently(word, cycle, REGISTER_SETTLE);
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_ROW) begin
         data  = st.table_row;
-        exact = st.table_row < 32'h0400_0000 && !written_recently(word, cycle, REGISTER_SETTLE);
+        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_STATUS) begin
         data[TABLE_STATUS_ERROR] = st.table_error;
         exact = st.table_error_exact && !access_open &&
@@ -3106,6 +3104,7 @@ package erd_model_pkg;
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         data = st.table_data[index];
         exact = st.table_data_exact[index] && !access_open &&
+            !written_recently(word, cycle, REGISTER_SETTLE) &&
             !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
       end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
                    SESSION_CONFIG_STRIDE) begin

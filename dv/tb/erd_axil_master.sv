@@ -27,6 +27,8 @@ module erd_axil_master
   int unsigned max_skew;  // random delay of aw or w, in cycles
   int unsigned response_ready_percent = 100;
   bit random_strobes;  // wstrb is ignored by the gate, so any pattern must work
+  int aw_delay_fixed = -1;  // delay of aw in cycles when not negative, in place of the skew
+  int w_delay_fixed = -1;
 
   bit write_busy;
   bit read_busy;
@@ -48,6 +50,8 @@ module erd_axil_master
     resets = reset_count;
     aw_delay = max_skew == 0 ? 0 : $urandom_range(max_skew);
     w_delay = max_skew == 0 ? 0 : $urandom_range(max_skew);
+    if (aw_delay_fixed >= 0) aw_delay = aw_delay_fixed;
+    if (w_delay_fixed >= 0) w_delay = w_delay_fixed;
     aw_done = 1'b0;
     w_done = 1'b0;
     resp = 2'bxx;
