@@ -240,6 +240,34 @@ Tests
        still refill, an account-state WRITE with an order of its account in the window before, the
        same window (phases 0, 2 and 3) and the window after, read back, and an enabled order right
        after such a WRITE
+   * - register_map_traffic
+     - Under random orders, reports and feed beats with egress and audit backpressure and skewed
+       address and data: all ones written to every read-only and unmapped word at rotating byte
+       offsets, then read-back of the control words, the session blocks and random addresses.
+       Register fields written with bits beyond their width, a READ through a select and row with
+       high bits set, writes and reads started in one cycle, KILL_ACCOUNT written with indices at
+       and past the account count and with bits above 15 set, and a READ with bit 4 of
+       TABLE_COMMAND set. Seed 1 writes the even words of the map and seed 2 the odd ones.
+       Counters read during traffic must never go back, and the AXI4-Lite ready and response rules
+       of control_skew are checked throughout
+   * - reset_mid_access
+     - Reset in a walk whose gate cancel waits on a stalled egress behind held orders and
+       reports, in a drain of staged rows that are not loaded again, while a state-table READ
+       waits behind a report in every window, with only the address or only the data of a kill
+       write taken, and with a write response and read data held by the master. Each is followed
+       by an access in the first cycle out of reset, register read-back after init and orders of
+       the account killed before the reset
+   * - control_skew
+     - Kill writes at every level and CONTROL writes with the address handshake nine cycles ahead
+       of the data or the data five cycles ahead of the address, each with an order in the cycle
+       of the later handshake or the cycle after, and write responses held at random. COMMITs
+       with skewed handshakes at every phase between orders, with EPOCH and STATUS.open bank read
+       right after the response. TABLE_STATUS read while a READ waits behind a report in every
+       window (busy, and the read not held back by the command) and after its answer. The kill pin
+       held across register clears and sets of the global bit, and one KILL_SESSION write that sets
+       some sessions and clears others. The test also checks the AXI4-Lite ready and response
+       rules: awready and wready low from their own handshake to the b handshake and high in the
+       cycle after it, arready low until the read data is taken, and a held response unchanged
 
 Requirements and coverage
 -------------------------
@@ -261,7 +289,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - Reset: every ready low and every valid low in reset and for two cycles after, everything in
        flight ends, init clears the tables, table commands and COMMIT refused until init is done,
        streams open in the cycle after init
-     - reset_traffic, smoke
+     - reset_traffic, reset_mid_access, smoke
      - cover_reset_mid_traffic, cover_reset_mid_egress_record, cover_register_first_cycle,
        cover_order_first_open_cycle, cover_report_first_open_cycle
    * - S2
@@ -338,7 +366,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_reason_session_rate, cover_reason_account_rate
    * - S14
      - Kill bits at three levels from AXI4-Lite and the pin, with their exact edge
-     - kill, static_checks
+     - kill, static_checks, control_skew
      - cover_kill_pin, cover_kill_write_global, cover_kill_write_session,
        cover_kill_write_account, cover_order_killed_at_edge, cover_order_before_kill,
        cover_reason_kill_global, cover_reason_kill_session, cover_reason_kill_account
@@ -365,7 +393,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_walk_end_after_gate_cancel
    * - S16
      - Registers and counters, refused commands with SLVERR
-     - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes
+     - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes,
+       register_map_traffic
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary for orders and reports (a report's multiplier from the

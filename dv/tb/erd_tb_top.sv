@@ -331,6 +331,9 @@ module erd_tb_top;
   `include "walk_write_settle.svh"
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
+  `include "register_map_traffic.svh"
+  `include "reset_mid_access.svh"
+  `include "control_skew.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -360,7 +363,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[39] = '{
+  localparam string test_names[42] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -399,7 +402,10 @@ module erd_tb_top;
       "walk_clear_rekill",
       "walk_write_settle",
       "audit_clamp",
-      "bucket_disabled"
+      "bucket_disabled",
+      "register_map_traffic",
+      "reset_mid_access",
+      "control_skew"
   };
 
   // TEST SELECTION
@@ -710,6 +716,27 @@ module erd_tb_top;
     if (selected("bucket_disabled")) begin
       #0;
       test_bucket_disabled();
+      finish_test();
+    end
+
+  initial
+    if (selected("register_map_traffic")) begin
+      #0;
+      test_register_map_traffic();
+      finish_test();
+    end
+
+  initial
+    if (selected("reset_mid_access")) begin
+      #0;
+      test_reset_mid_access();
+      finish_test();
+    end
+
+  initial
+    if (selected("control_skew")) begin
+      #0;
+      test_control_skew();
       finish_test();
     end
 

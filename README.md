@@ -204,3 +204,8 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
+- doc/interface.rst does not say which value an AXI4-Lite read returns when it meets a write of
+  the same register. In a seed 1 run of register_map_traffic the gate returned the old value of a
+  TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
+  reference model leaves a read of any writable register unchecked for two cycles after a write of
+  it, so such a read is checked against neither value.
