@@ -240,6 +240,19 @@ Tests
        still refill, an account-state WRITE with an order of its account in the window before, the
        same window (phases 0, 2 and 3) and the window after, read back, and an enabled order right
        after such a WRITE
+   * - bucket_reasons
+     - A session bucket and an account bucket of one token per 64 ns meet one rejected order of
+       every kind: each framing error, both bad fields, the disabled gate, every key, kill, static
+       and loop reason, and the other bucket's rate. A reject at the bucket's own time takes no
+       token, and a reject 1,000 ns back moves the bucket time exactly when its reason uses the
+       bucket, which a session field of 32 or more never does for the session bucket. The same
+       refills and rejects then come in 14 consecutive windows with a fill of one order of the
+       account in each, with a cancel and replaces at an empty bucket. Further cases: the tod held
+       only in the arrival cycle of an order and of a reference update, on a bucket edge and on
+       the age limit, the age across the tod wrap, a burst lowered by a commit with no time
+       elapsed and a step back, the bucket of an account row that is not valid, and refills of
+       one fraction unit per ns over 1.5 x 2^32 ns, 2^63 - 1 ns, 2^63 ns and 2^63 + 1 ns and of
+       half a token per ns over 2^33, 2^49 and 2^62 ns
 
 Requirements and coverage
 -------------------------
@@ -331,7 +344,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S13
      - Token buckets per session and account, exact fixed-point refill, step back refills nothing,
        neither bucket used by an order rejected with GATE_DISABLED
-     - buckets, bucket_one_short, bucket_disabled
+     - buckets, bucket_one_short, bucket_disabled, bucket_reasons
      - cover_session_bucket_one_token, cover_session_bucket_one_short,
        cover_session_bucket_at_burst, cover_account_bucket_one_token,
        cover_account_bucket_one_short, cover_refill_across_wrap, cover_refill_step_back,

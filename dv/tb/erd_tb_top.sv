@@ -331,6 +331,7 @@ module erd_tb_top;
   `include "walk_write_settle.svh"
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
+  `include "bucket_reasons.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -360,7 +361,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[39] = '{
+  localparam string test_names[40] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -399,7 +400,8 @@ module erd_tb_top;
       "walk_clear_rekill",
       "walk_write_settle",
       "audit_clamp",
-      "bucket_disabled"
+      "bucket_disabled",
+      "bucket_reasons"
   };
 
   // TEST SELECTION
@@ -710,6 +712,13 @@ module erd_tb_top;
     if (selected("bucket_disabled")) begin
       #0;
       test_bucket_disabled();
+      finish_test();
+    end
+
+  initial
+    if (selected("bucket_reasons")) begin
+      #0;
+      test_bucket_reasons();
       finish_test();
     end
 
