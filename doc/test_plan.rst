@@ -253,6 +253,12 @@ Tests
        elapsed and a step back, the bucket of an account row that is not valid, and refills of
        one fraction unit per ns over 1.5 x 2^32 ns, 2^63 - 1 ns, 2^63 ns and 2^63 + 1 ns and of
        half a token per ns over 2^33, 2^49 and 2^62 ns
+   * - audit_fifo_depth
+     - The audit sink stalled with the FIFO empty: ten verdicts of which eight are kept, a record
+       dropped with one beat free and kept with two, then an order and a report with room for one
+       record, in one window either way round, in one cycle and in adjacent windows, and a walk of
+       gate cancels with the FIFO full. AUDIT_DROPS is read after each step, and after the release
+       every record and its gap flag is compared with the outcome the spec gives
 
 Requirements and coverage
 -------------------------
@@ -390,7 +396,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S18
      - Audit: one record per verdict, report and gate cancel, drop with the gap flag on the next
        record, never a wait on the sink, worst-case position figures saturated at 2^47 - 1
-     - audit_stall, reset_traffic, audit_clamp
+     - audit_stall, reset_traffic, audit_clamp, audit_fifo_depth
      - cover_audit_drop, cover_audit_gap, cover_audit_gate_cancel, cover_verdict_audit_stalled
    * - S19
      - State-table commands: the first idle report slot of the 16 windows after acceptance, a

@@ -332,6 +332,7 @@ module erd_tb_top;
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
   `include "bucket_reasons.svh"
+  `include "audit_fifo_depth.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -361,7 +362,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[40] = '{
+  localparam string test_names[41] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -401,7 +402,8 @@ module erd_tb_top;
       "walk_write_settle",
       "audit_clamp",
       "bucket_disabled",
-      "bucket_reasons"
+      "bucket_reasons",
+      "audit_fifo_depth"
   };
 
   // TEST SELECTION
@@ -719,6 +721,13 @@ module erd_tb_top;
     if (selected("bucket_reasons")) begin
       #0;
       test_bucket_reasons();
+      finish_test();
+    end
+
+  initial
+    if (selected("audit_fifo_depth")) begin
+      #0;
+      test_audit_fifo_depth();
       finish_test();
     end
 
