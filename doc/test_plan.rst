@@ -259,6 +259,11 @@ Tests
        record, in one window either way round, in one cycle and in adjacent windows, and a walk of
        gate cancels with the FIFO full. AUDIT_DROPS is read after each step, and after the release
        every record and its gap flag is compared with the outcome the spec gives
+   * - session_interleave
+     - All 32 sessions, each with its own rate and burst, at one order and one report per window,
+       with truncated, one-beat, unterminated and wrong-kind records and session fields of 32 and
+       above among them. Egress stalls for 1 to 18 cycles from every phase, is ready every other
+       cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed
 
 Requirements and coverage
 -------------------------
@@ -290,7 +295,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - cover_order_report_same_cycle, cover_order_last_phase, cover_full_rate_run
    * - S3
      - Order framing errors and bad fields, each order with exactly one verdict
-     - framing, framing_one_beat
+     - framing, framing_one_beat, session_interleave
      - cover_order_one_beat, cover_order_truncated, cover_order_second_without_last,
        cover_order_wrong_kind, cover_reason_framing, cover_reason_bad_field
    * - S4
@@ -306,7 +311,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S6
      - Egress: every order forwarded whole through a 16-beat skid buffer, missing beats sent as zero,
        ingress held only when the skid buffer has no room, gate cancels only between records
-     - skid_backpressure, framing, kill
+     - skid_backpressure, framing, kill, session_interleave
      - cover_skid_full, cover_gate_cancel_egress, cover_gate_cancel_waiting,
        cover_verdict_egress_stalled
    * - S7

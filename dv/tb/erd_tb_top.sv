@@ -333,6 +333,7 @@ module erd_tb_top;
   `include "bucket_disabled.svh"
   `include "bucket_reasons.svh"
   `include "audit_fifo_depth.svh"
+  `include "session_interleave.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -362,7 +363,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[41] = '{
+  localparam string test_names[42] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -403,7 +404,8 @@ module erd_tb_top;
       "audit_clamp",
       "bucket_disabled",
       "bucket_reasons",
-      "audit_fifo_depth"
+      "audit_fifo_depth",
+      "session_interleave"
   };
 
   // TEST SELECTION
@@ -728,6 +730,13 @@ module erd_tb_top;
     if (selected("audit_fifo_depth")) begin
       #0;
       test_audit_fifo_depth();
+      finish_test();
+    end
+
+  initial
+    if (selected("session_interleave")) begin
+      #0;
+      test_session_interleave();
       finish_test();
     end
 
