@@ -263,7 +263,8 @@ Tests
      - All 32 sessions, each with its own rate and burst, at one order and one report per window,
        with truncated, one-beat, unterminated and wrong-kind records and session fields of 32 and
        above among them. Egress stalls for 1 to 18 cycles from every phase, is ready every other
-       cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed
+       cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed and reports are
+       held back, so that the walker's gate cancels meet the stalls
 
 Requirements and coverage
 -------------------------

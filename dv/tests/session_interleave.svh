@@ -7,6 +7,7 @@ localparam int unsigned INTERLEAVE_KILLED_HIGH = 31;
 int unsigned interleave_sent[INTERLEAVE_SESSIONS];
 int unsigned interleave_malformed[INTERLEAVE_SESSIONS];
 bit interleave_running;
+bit interleave_reports_held;  // the walker visits only windows without a report
 
 // Session s refills (1 + s mod 8) / 1,024 token per ns up to 1 + s mod 4 tokens, and every third
 // session is left wide open. At one order per window over 32 sessions, most sessions run dry now
@@ -68,8 +69,9 @@ task automatic interleave_traffic();
       interleave_order();
     end
     while (interleave_running) begin
-      while (u_report_source.items.size() > 2 && interleave_running) @(posedge clk);
-      void'(random_report($urandom_range(PHASES - 1)));
+      while ((u_report_source.items.size() > 2 || interleave_reports_held) && interleave_running)
+        @(posedge clk);
+      if (interleave_running) void'(random_report($urandom_range(PHASES - 1)));
     end
   join_none
 endtask
@@ -93,6 +95,7 @@ task automatic test_session_interleave();
   u_audit_sink.always_ready();
 
   interleave_running = 1'b1;
+  interleave_reports_held = 1'b0;
   interleave_traffic();
   wait_cycles(40);
 
@@ -114,12 +117,16 @@ task automatic test_session_interleave();
   @(negedge clk);
   u_egress_sink.stall = 1'b0;
 
-  // Longer stalls, with two high sessions killed and their open orders cancelled by the walker.
+  // Longer stalls, with two high sessions killed and their open orders cancelled by the walker,
+  // which gets its slots because reports are held back meanwhile.
+  interleave_reports_held = 1'b1;
   reg_write(REG_KILL_SESSION, (32'd1 << INTERLEAVE_KILLED_LOW) | (32'd1 << INTERLEAVE_KILLED_HIGH));
   stalls_before = order_stall_cycles;
   for (int unsigned length = 26; length <= 34; length += 8)
     for (int unsigned phase = 0; phase < PHASES; phase += 2) interleave_stall(length, phase);
+  wait_status_clear(STATUS_WALKING);
   reg_write(REG_KILL_SESSION, 32'd0);
+  interleave_reports_held = 1'b0;
   long_stall_cycles = order_stall_cycles - stalls_before;
   reg_read(REG_WALKER_CANCELS, cancels);
 
