@@ -198,6 +198,11 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   visit before the clear must send is not required, because a visit that marks nothing shows at no
   port (walk_write_passed checks that count). A WRITE's lap counts in the gate cancel order check
   from its acceptance rather than from its slot.
+- Once the audit sink has held a beat, the scoreboard matches audit records by search and accepts a
+  gap flag with no record missing, so random traffic under audit backpressure is checked for the
+  order and content of the records and the AUDIT_DROPS total, but not for whether each drop found
+  the FIFO without room for both beats. Only audit_fifo_depth checks that, record by record, with
+  the sink stalled from an empty FIFO and opened one beat at a time.
 - The key ownership proofs of the open-order and position tables (make formal) are bounded at 19
   cycles from reset, with small key and value ranges and register WRITEs of invalid rows only. The
   concurrent checker of the same property runs in every top-level test. The walk-end bound is
