@@ -300,6 +300,31 @@ Tests
        some sessions and clears others. The test also checks the AXI4-Lite ready and response
        rules: awready and wready low from their own handshake to the b handshake and high in the
        cycle after it, arready low until the read data is taken, and a held response unchanged
+   * - bucket_reasons
+     - A session bucket and an account bucket of one token per 64 ns meet one rejected order of
+       every kind: each framing error, both bad fields, the disabled gate, every key, kill, static
+       and loop reason, and the other bucket's rate. A reject at the bucket's own time takes no
+       token, and a reject 1,000 ns back moves the bucket time exactly when its reason uses the
+       bucket, which a session field of 32 or more never does for the session bucket. The same
+       refills and rejects then come in 14 consecutive windows with a fill of one order of the
+       account in each, with a cancel and replaces at an empty bucket. Further cases: the tod held
+       only in the arrival cycle of an order and of a reference update, on a bucket edge and on
+       the age limit, the age across the tod wrap, a burst lowered by a commit with no time
+       elapsed and a step back, the bucket of an account row that is not valid, and refills of
+       one fraction unit per ns over 1.5 x 2^32 ns, 2^63 - 1 ns, 2^63 ns and 2^63 + 1 ns and of
+       half a token per ns over 2^33, 2^49 and 2^62 ns
+   * - audit_fifo_depth
+     - The audit sink stalled with the FIFO empty: ten verdicts of which eight are kept, a record
+       dropped with one beat free and kept with two, then an order and a report with room for one
+       record, in one window either way round, in one cycle and in adjacent windows, and a walk of
+       gate cancels with the FIFO full. AUDIT_DROPS is read after each step, and after the release
+       every record and its gap flag is compared with the outcome the spec gives
+   * - session_interleave
+     - All 32 sessions, each with its own rate and burst, at one order and one report per window,
+       with truncated, one-beat, unterminated and wrong-kind records and session fields of 32 and
+       above among them. Egress stalls for 1 to 18 cycles from every phase, is ready every other
+       cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed and reports are
+       held back, so that the walker's gate cancels meet the stalls
 
 Requirements and coverage
 -------------------------
@@ -331,7 +356,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - cover_order_report_same_cycle, cover_order_last_phase, cover_full_rate_run
    * - S3
      - Order framing errors and bad fields, each order with exactly one verdict
-     - framing, framing_one_beat
+     - framing, framing_one_beat, session_interleave
      - cover_order_one_beat, cover_order_truncated, cover_order_second_without_last,
        cover_order_wrong_kind, cover_reason_framing, cover_reason_bad_field
    * - S4
@@ -347,7 +372,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S6
      - Egress: every order forwarded whole through a 16-beat skid buffer, missing beats sent as zero,
        ingress held only when the skid buffer has no room, gate cancels only between records
-     - skid_backpressure, framing, kill
+     - skid_backpressure, framing, kill, session_interleave
      - cover_skid_full, cover_gate_cancel_egress, cover_gate_cancel_waiting,
        cover_verdict_egress_stalled
    * - S7
@@ -392,7 +417,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S13
      - Token buckets per session and account, exact fixed-point refill, step back refills nothing,
        neither bucket used by an order rejected with GATE_DISABLED
-     - buckets, bucket_one_short, bucket_disabled
+     - buckets, bucket_one_short, bucket_disabled, bucket_reasons
      - cover_session_bucket_one_token, cover_session_bucket_one_short,
        cover_session_bucket_at_burst, cover_account_bucket_one_token,
        cover_account_bucket_one_short, cover_refill_across_wrap, cover_refill_step_back,
@@ -439,7 +464,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S18
      - Audit: one record per verdict, report and gate cancel, drop with the gap flag on the next
        record, never a wait on the sink, worst-case position figures saturated at 2^47 - 1
-     - audit_stall, reset_traffic, audit_clamp
+     - audit_stall, reset_traffic, audit_clamp, audit_fifo_depth
      - cover_audit_drop, cover_audit_gap, cover_audit_gate_cancel, cover_verdict_audit_stalled
    * - S19
      - State-table commands: the first idle report slot of the 16 windows after acceptance, a

@@ -335,6 +335,9 @@ module erd_tb_top;
   `include "register_map_traffic.svh"
   `include "reset_mid_access.svh"
   `include "control_skew.svh"
+  `include "bucket_reasons.svh"
+  `include "audit_fifo_depth.svh"
+  `include "session_interleave.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -407,6 +410,9 @@ module erd_tb_top;
       "register_map_traffic",
       "reset_mid_access",
       "control_skew"
+      "bucket_reasons",
+      "audit_fifo_depth",
+      "session_interleave"
   };
 
   // TEST SELECTION
@@ -729,9 +735,23 @@ module erd_tb_top;
     end
 
   initial
+    if (selected("bucket_reasons")) begin
+      #0;
+      test_bucket_reasons();
+      finish_test();
+    end
+
+  initial
     if (selected("register_map_traffic")) begin
       #0;
       test_register_map_traffic();
+      finish_test();
+    end
+
+  initial
+    if (selected("audit_fifo_depth")) begin
+      #0;
+      test_audit_fifo_depth();
       finish_test();
     end
 
@@ -746,6 +766,13 @@ module erd_tb_top;
     if (selected("control_skew")) begin
       #0;
       test_control_skew();
+      finish_test();
+    end
+
+  initial
+    if (selected("session_interleave")) begin
+      #0;
+      test_session_interleave();
       finish_test();
     end
 
