@@ -18,10 +18,39 @@ VERILATOR_CELLS = $(filter-out $(SEQ_CELLS),$(CELLS)) $(wildcard dv/gls/cells/*.
 FLOW_NETLIST := $(BUILD)/syn/results/asap7/erd_gate_PNR/base/1_2_yosys.v
 GLS_NETLIST = $(if $(NETLIST),$(NETLIST),$(FLOW_NETLIST))
 
-# Scoreboard tests on the netlist, as name:seed. Each run's watchdog bound is its row's in
-# dv/tests/test_list plus the 3,840 cycles by which init at 4,096 instruments outlasts init at 256.
+# Scoreboard tests on the netlist, as name:seed.
 GLS_TESTS ?= smoke:1
-GLS_INIT_CYCLES := 3840
+
+# Parts of the target, in order. GLS_PARTS=reset runs the Icarus check alone, and runs takes the
+# tests of GLS_TESTS on an existing scoreboard build.
+GLS_PARTS ?= reset sim
+
+# WATCHDOG BOUNDS
+# A run's bound is its row's in dv/tests/test_list, which was set at the test size, plus what the
+# larger tables add to the work that dv/gls/test_scale lists for the test: every init takes one
+# cycle more per added instrument row, every walk that the test waits for one window more per added
+# open-order set, and every read-back of the state tables reads the added position and account rows.
+# A test that the list leaves out is taken to do one init and nothing else. The sizes are read from
+# the package.
+pkg_value = $(shell awk -v block=$(1) -v name=$(2) '/^`(ifdef|elsif)/ {current = $$2; next} \
+	/^`else/ {current = "FULL"; next} /^`endif/ {current = ""; next} \
+	current == block && $$4 == name {sub(";", "", $$6); print $$6; exit}' rtl/erd_pkg.sv)
+added = ($(call pkg_value,ERD_SIZE_PNR,$(1)) - $(call pkg_value,ERD_SIZE_SMALL,$(1)))
+
+# A row read is two register writes, the READ command and one register read per data word. With the
+# gate idle a register access takes three cycles, and the command at most 30, because its response
+# comes by the end of the fifth window after the slot it takes.
+GLS_REGISTER_CYCLES := 3
+GLS_COMMAND_CYCLES := 30
+GLS_POSITION_WORDS := 6
+GLS_ACCOUNT_WORDS := 10
+row_cycles = ((2 + $(1)) * $(GLS_REGISTER_CYCLES) + $(GLS_COMMAND_CYCLES))
+
+GLS_INIT_ADDED = $(shell echo $$(( $(call added,INSTRUMENTS) )))
+GLS_WALK_ADDED = $(shell echo $$(( $(call pkg_value,,PHASES) * $(call added,OPEN_SETS) )))
+GLS_READ_BACK_ADDED = $(shell echo $$(( \
+	$(call pkg_value,,WAYS) * $(call added,POSITION_SETS) * $(call row_cycles,$(GLS_POSITION_WORDS)) + \
+	$(call added,ACCOUNTS) * $(call row_cycles,$(GLS_ACCOUNT_WORDS)) )))
 
 # The cell models carry timing checks and path delays that a zero-delay run does not use, and the
 # netlist leaves many bits of its wires unused, so lint and specify warnings are off.
@@ -40,15 +69,15 @@ GLS_HIER_CELLS ?= 10000
 
 TIME := /usr/bin/time -v
 
-.PHONY: all netlist flops sim reset
+.PHONY: all netlist flops sim runs reset
 
 all: netlist
 	@pass=0; fail=0; \
-	if $(MAKE) --no-print-directory -f dv/gls/gls.mk reset; then pass=$$((pass+1)); \
-	else fail=$$((fail+1)); fi; \
-	if $(MAKE) --no-print-directory -f dv/gls/gls.mk sim; then pass=$$((pass+1)); \
-	else fail=$$((fail+1)); fi; \
-	echo "gls: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	for part in $(GLS_PARTS); do \
+	  if $(MAKE) --no-print-directory -f dv/gls/gls.mk $$part; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); fi; \
+	done; \
+	echo "gls: $$pass passed, $$fail failed"; [ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 netlist:
 ifeq ($(NETLIST),)
@@ -105,15 +134,26 @@ sim: flops
 	      -y $(GLS_DIR)/sim/netlist +libext+.v $(VERILATOR_CELLS) -f dv/models/models.f -f $(GLS_DIR)/sim/tb.f \
 	      -Mdir $(GLS_DIR)/sim/obj -o Verd_tb_top > $(GLS_DIR)/sim/build.log 2>&1; then \
 	  echo "FAIL gls build (see $(GLS_DIR)/sim/build.log)"; exit 1; fi
-	@fail=0; \
+	@$(MAKE) --no-print-directory -f dv/gls/gls.mk runs
+
+runs:
+	@[ -x $(GLS_DIR)/sim/obj/Verd_tb_top ] || { echo "FAIL gls runs (no build in $(GLS_DIR)/sim/obj)"; exit 1; }
+	@init=$(GLS_INIT_ADDED); walk=$(GLS_WALK_ADDED); read_back=$(GLS_READ_BACK_ADDED); \
+	if [ -z "$$init" ] || [ -z "$$walk" ] || [ -z "$$read_back" ]; then \
+	  echo "FAIL gls runs (no sizes from rtl/erd_pkg.sv)"; exit 1; fi; \
+	fail=0; \
 	for run in $(GLS_TESTS); do \
 	  name=$${run%%:*}; seed=$${run##*:}; log=$(GLS_DIR)/sim/$$name.$$seed.log; \
-	  bound=$$(awk -v name=$$name -v seed=$$seed '$$1 == name && $$2 == seed && $$3 ~ /^[1-9][0-9]*$$/ \
-	    {print $$3 + $(GLS_INIT_CYCLES)}' dv/tests/test_list); \
+	  work=$$(awk -v name=$$name '$$1 == name {print $$2, $$3, $$4; found = 1} END {if (!found) print 1, 0, 0}' \
+	    dv/gls/test_scale); \
+	  bound=$$(awk -v name=$$name -v seed=$$seed -v work="$$work" -v init=$$init -v walk=$$walk \
+	    -v read_back=$$read_back '$$1 == name && $$2 == seed && $$3 ~ /^[1-9][0-9]*$$/ \
+	    {split(work, count, " "); print $$3 + count[1] * init + count[2] * walk + count[3] * read_back}' \
+	    dv/tests/test_list); \
 	  if [ -z "$$bound" ]; then fail=$$((fail+1)); echo "FAIL gls $$name $$seed (no bound in dv/tests/test_list)"; \
 	  elif $(TIME) $(GLS_DIR)/sim/obj/Verd_tb_top +TEST=$$name +verilator+rand+reset+2 \
 	       +verilator+seed+$$seed +TIMEOUT=$$bound > $$log 2>&1 && grep -q "^TEST $$name PASSED" $$log; then \
-	    echo "PASS gls $$name $$seed"; \
-	  else fail=$$((fail+1)); echo "FAIL gls $$name $$seed (see $$log)"; fi; \
+	    echo "PASS gls $$name $$seed (bound $$bound)"; \
+	  else fail=$$((fail+1)); echo "FAIL gls $$name $$seed, bound $$bound (see $$log)"; fi; \
 	done; \
 	[ $$fail -eq 0 ]
