@@ -665,7 +665,8 @@ of the sequential library (see below). The netlist is ``1_2_yosys.v`` of the flo
 synthesis at that size in ``build/syn``, which the target runs first through
 ``make -C syn synth-pnr`` (the flow finds it up to date if it is). ``NETLIST=<file>`` names an
 existing netlist instead, and the target fails if the netlist is missing. The target is outside CI
-and has two parts:
+and has two parts, which ``GLS_PARTS`` can name alone (``GLS_PARTS=reset`` runs only the Icarus
+check, and ``GLS_PARTS=runs`` runs ``GLS_TESTS`` on an existing scoreboard build):
 
 * The reset check (``dv/gls/erd_gls_reset.sv``) runs in Icarus Verilog 13, which keeps X. Every
   flop of the netlist starts at X, and the macro models are built with ``ERD_POWER_UP_X`` so that
@@ -677,9 +678,75 @@ and has two parts:
   and reads STATUS until init is done. Every response and STATUS bits 3 to 0 must be known.
 * The scoreboard tests (``GLS_TESTS``, by default ``smoke`` on seed 1) run the top-level testbench
   and reference model in Verilator, built at ``ERD_SIZE_PNR`` around the netlist. The bound
-  checkers are left out, because they look into RTL modules that the netlist no longer has. Each
-  run's watchdog bound is its row's in ``dv/tests/test_list`` plus 3,840 cycles, because init at
-  4,096 instruments takes that much longer than at 256.
+  checkers are left out, because they look into RTL modules that the netlist no longer has.
+
+Each run's watchdog bound is its row's in ``dv/tests/test_list``, which was set at the test size,
+plus the cycles that the larger tables add to what the test does. ``dv/gls/test_scale`` counts the
+inits of a test, the walks it waits for and its read-backs of the position and account tables, and
+a test that it does not list is taken to do one init and nothing else. ``dv/gls/gls.mk`` reads the
+sizes from the package and adds, for each of these:
+
+.. list-table:: Cycles added at 4,096 entries
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Work
+     - Added cycles
+     - Rule
+   * - Init
+     - 3,840
+     - one cycle per instrument row, 4,096 rows against 256
+   * - Walk
+     - 4,032
+     - one window per open-order set, 1,024 sets against 16
+   * - Read-back
+     - 281,088
+     - 4,032 more position rows at 54 cycles and 960 more account rows at 66 cycles
+
+A row read is two register writes, the READ command and one register read per data word (six for a
+position, ten for an account). With the gate idle a register access takes three cycles. The command
+is counted at 30 cycles, the bound that the interface specification gives for a state-table command
+that finds the first report slot idle (its response by the end of the fifth window after that
+slot). On the RTL at this size, the READ commands of ``kill_during_init`` answered 26 cycles after
+their write was accepted.
+
+.. list-table:: Work counted per test
+   :header-rows: 1
+   :widths: 28 12 12 14 34
+
+   * - Test
+     - Inits
+     - Walks
+     - Read-backs
+     - Bound on seed 1
+   * - ``walk_rate``
+     - 2
+     - 10
+     - 0
+     - 58,000
+   * - ``kill_during_init``
+     - 3
+     - 2
+     - 0
+     - 32,584
+   * - ``reset_traffic``
+     - 4
+     - 0
+     - 0
+     - 34,360
+   * - ``random_mix``
+     - 1
+     - 0
+     - 1
+     - 347,928
+
+The walks of ``walk_rate`` are the four from an empty table, the four restarted by a second kill,
+the walk over the marked sets and the walk after a kill during init. ``random_mix`` does not wait
+for its walks, and its read-back is the check of every position and account row at the end. The
+other tests that wait for a walk (``kill``, ``register_readback``, ``random_full``,
+``walker_stall``, ``walker_order`` and the ``walk_`` tests) or sweep whole tables
+(``state_read_traffic``, ``state_write_traffic`` and ``random_full``) are not counted yet, so they
+get one init only.
 
 A Verilator build of the whole netlist in one run does not fit the machine, so the scoreboard build
 is hierarchical:

@@ -87,7 +87,7 @@ Test command: `make ci`
 | make model, make model-variants | the Murphi models and their fault variants (outside CI) |
 | make synth | the OpenROAD flow's synthesis of the full-size gate and its setup timing (outside CI) |
 | make pnr, make pnr TOP=module | the OpenROAD flow's layout at 4,096 entries of the gate or of one layout top, and make pnr-row TOP=module prints its figures (outside CI) |
-| make gls | the gate-level test of the 4,096-entry netlist from the flow's synthesis, or NETLIST=file: a reset check from X in Icarus and the top-level tests of GLS_TESTS (smoke by default) in Verilator (outside CI) |
+| make gls | the gate-level test of the 4,096-entry netlist from the flow's synthesis, or NETLIST=file: a reset check from X in Icarus and the top-level tests of GLS_TESTS (smoke by default) in Verilator (outside CI). GLS_PARTS=reset or GLS_PARTS=runs runs one part alone |
 
 make ci runs lint, elab, test, formal, coverage and mutants. Lint and elaboration, the unit and
 top-level tests and the proofs run side by side on the machine's cores, and then the coverage
@@ -164,11 +164,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   value another flop stored in the same edge. With the library's tables, smoke failed on the
   netlist of commit 214feef. The flop models are two-state and leave X handling to the reset
   check, which keeps the library in Icarus and was not run on that netlist.
-- The watchdog bound of a make gls run adds 3,840 cycles for one init to its row in
-  dv/tests/test_list. Tests that walk the 1,024-set open-order table of the netlist or initialize
-  more than once need more. walk_rate, kill_during_init, reset_traffic and random_mix were stopped
-  by the watchdog on the netlist of commit 214feef, and also on the RTL at that size at the same
-  cycles. The first three passed on the netlist with a larger bound.
+- The watchdog bound of a make gls run is its row in dv/tests/test_list plus the cycles that the
+  4,096-entry tables add to the inits, walks and read-backs that dv/gls/test_scale lists for the
+  test. Only walk_rate, kill_during_init, reset_traffic and random_mix are listed. The other tests
+  that wait for a walk or sweep a whole table get one init only and can still be stopped by the
+  watchdog at that size. The read-back of random_mix is counted from the register timing and the
+  interface bound for a state-table command rather than measured, and random_mix has not run to
+  its end at that size with the new bound, on the RTL or on a netlist.
 - The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
   and their tests, so a run on two cores was expected to take about 6,100 s, above the 6,000 s aimed
   at. The open-order unit testbench is now verilated without the life, DFG and localize passes
