@@ -825,8 +825,26 @@ same sources and AXI4-Lite state. With a bound of 60,000 cycles, ``walk_rate``,
 23,549, and the last two passed on the RTL at the same cycles. ``random_mix`` was not run again
 with a larger bound.
 
-The reset check was not run again. We measured it on the netlist of the synthesis step of
-``make pnr`` on commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
+We synthesized the netlist of commit 91db935 with ``make -C syn synth-pnr``, as ``make gls`` does.
+It took 1:56:34 at a peak of 1.95 GB (``/usr/bin/time``), with 41% of a core on a machine that the
+CI rehearsal, two layouts and other builds shared. The flow's ``synth_stat.txt`` counts 603,423
+standard cells, 63,279 of them flops (47,925 ``DFFHQx4`` and 15,354 ``DFFASRHQNx1``), and 89 macros
+(83 ``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The reset check (``make gls`` with
+``GLS_PARTS=reset`` and ``NETLIST`` set to that netlist) compiled in 2 min 45 s at a peak of
+6.9 GB, and its run started at 14:45 UTC and had not finished when these notes were written. The scoreboard build of that netlist had not started,
+because it waits for the Icarus compile and for enough free memory. So no gate-level result of
+commit 91db935 is recorded yet, and the figures below that name a netlist are those of older
+commits.
+
+The new bounds were tried on the RTL of commit 91db935 at this size, built like the RTL row of the
+table below (31 min 19 s, 4.2 GB). ``walk_rate``, ``kill_during_init`` and ``reset_traffic`` passed
+on seed 1 at cycles 51,944, 24,318 and 23,598, against bounds of 58,000, 32,584 and 34,360. Each
+run had under a fifth of a core and took 1,112 s, 520 s and 508 s of user time. ``random_mix`` was
+started there with a large bound and stopped by hand after 439 s of user time, because it could not
+finish in the time we had. Its bound is therefore untested.
+
+The reset check that passed was measured on the netlist of the synthesis step of ``make pnr`` on
+commit d1965cf, given through ``NETLIST``. That netlist has 602,631 standard cells,
 62,633 of them flops, and 89 macros (83 ``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The machine was shared with the layout and with
 other builds, so the times are wall clock under load.
 
@@ -854,11 +872,22 @@ other builds, so the times are wall clock under load.
      - build 56 min 53 s, run 52 s
      - 5,214
      - 6.5 GB build, 67 MB run
-   * - ``smoke`` seed 1 on the RTL at ``ERD_SIZE_PNR``
+   * - ``smoke`` seed 1 on the RTL at ``ERD_SIZE_PNR``, recorded with the runs of commit d1965cf
      - passed
      - build 11 min 54 s, run 6 s
      - 5,214
      - 3.8 GB build
+   * - Reset check, Icarus, netlist of commit 91db935
+     - not finished
+     - compile 2 min 45 s, run started 14:45 UTC
+     - not yet
+     - 6.9 GB compile
+   * - ``walk_rate``, ``kill_during_init`` and ``reset_traffic`` seed 1 on the RTL of commit
+       91db935 at ``ERD_SIZE_PNR``, bounds of ``gls.mk``
+     - passed
+     - build 31 min 19 s, runs 1,112 s, 520 s and 508 s of user time
+     - 51,944, 24,318 and 23,598
+     - 4.2 GB build, 35 MB run
 
 The reset check found the control outputs known in all of its 4,366 cycles and low while the gate
 was in reset. Reset is released in cycle 4 and the streams open in cycle 4,102. The 1,023 STATUS
@@ -880,5 +909,6 @@ What was not run
 * The whole gate was not laid out again. Its best run stopped in global placement.
 * Of the unit layout tops, only ``erd_ref_price``, ``erd_check_eval`` and ``erd_bucket_update`` were
   run. The other 18 tops in the list above were not started.
-* The reset check of ``make gls`` was not run on the netlist of commit 214feef, and no gate-level
-  test was run on a netlist of a later commit.
+* The reset check of ``make gls`` was not run on the netlist of commit 214feef. On the netlist of
+  commit 91db935 it was started but had not finished when these notes were written, and the
+  scoreboard tests were not run on that netlist.

@@ -129,7 +129,7 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run. The four rows drawn later on the walker and kill bits (m52 to m55) were run alone on commit f0b39c4. m52 was killed by walk_clear_rekill, and m53, m54 and m55 were proved equivalent by eqy, with 513 s of CPU in the rows | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,593 of 2,594 (100.0%), branches 1,292 of 1,301 (99.3%), 113 of 113 cover points hit, over 147 passing runs on commit c688aef | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | erd_bucket_update met (0 DRC, 0 unrouted, +185.8 ps setup at WC, +73.3 ps hold at BC). erd_ref_price and erd_check_eval stopped in the clock tree step on hold at their input ports, not met. 18 tops not run (commit 214feef) | make pnr TOP=module, make pnr-row |
-| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | smoke seed 1 passed on the 605,717-cell netlist of commit 214feef at cycle 5,214, with the streams open 4,098 cycles after reset release as on the RTL. Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
+| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | not yet measured on commit 91db935: its netlist (603,423 cells, 63,279 flops, 89 macros) was synthesized, its reset check had not finished and its scoreboard tests were not run. Older netlists: smoke seed 1 passed on the 605,717-cell netlist of commit 214feef at cycle 5,214, with the streams open 4,098 cycles after reset release as on the RTL. Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
 
 Only one unit layout has completed.
 Timing, the layouts and the gate-level test are described in [doc/timing.rst](doc/timing.rst).
@@ -163,10 +163,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
   netlist of commit 214feef. The flop models are two-state and leave X handling to the reset
-  check, which keeps the library in Icarus and was not run on that netlist.
+  check, which keeps the library in Icarus and was not run on that netlist. On the netlist of
+  commit 91db935 the reset check had not finished when this was written, and no scoreboard test
+  has run.
 - The watchdog bound of a make gls run is its row in dv/tests/test_list plus the cycles that the
   4,096-entry tables add to the inits, walks and read-backs that dv/gls/test_scale lists for the
-  test. Only walk_rate, kill_during_init, reset_traffic and random_mix are listed. The other tests
+  test. Only walk_rate, kill_during_init, reset_traffic and random_mix are listed, and the first
+  three passed with their new bounds on the RTL of commit 91db935 at that size. The other tests
   that wait for a walk or sweep a whole table get one init only and can still be stopped by the
   watchdog at that size. The read-back of random_mix is counted from the register timing and the
   interface bound for a state-table command rather than measured, and random_mix has not run to
