@@ -61,16 +61,9 @@ module erd_order_reduce
     else if (access) candidates = WAYS'(1) << access_way;
     else candidates = bits.match;
 
-    first_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (candidates[way]) first_way = WAY_WIDTH'(way);
-    end
-
+    first_way = lowest_way(candidates);
     second_candidates = candidates & ~(WAYS'(1) << first_way);
-    second_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (second_candidates[way]) second_way = WAY_WIDTH'(way);
-    end
+    second_way = lowest_way(second_candidates);
   end
 
   assign first_entry  = rows[first_way];

@@ -79,20 +79,11 @@ module erd_order_resolve
     else if (access) candidates = WAYS'(1) << access_way;
     else candidates = bits.match;
 
-    first_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (candidates[way]) first_way = WAY_WIDTH'(way);
-    end
+    first_way = lowest_way(candidates);
     second_candidates = candidates & ~(WAYS'(1) << first_way);
-    second_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (second_candidates[way]) second_way = WAY_WIDTH'(way);
-    end
+    second_way = lowest_way(second_candidates);
 
-    free_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (!bits.valid[way]) free_way = WAY_WIDTH'(way);
-    end
+    free_way = lowest_free_way(bits.valid);
   end
 
   // A visit finds a way only when its row is held here, by an image or as one of the two ways the

@@ -608,6 +608,28 @@ package erd_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // WAY PICK
+  // Way 0 stands when no bit is set, so callers that care check the bits themselves.
+  function automatic logic [WAY_WIDTH-1:0] lowest_way(input logic [WAYS-1:0] ways);
+    logic [WAY_WIDTH-1:0] lowest;
+    lowest = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (ways[way]) lowest = WAY_WIDTH'(way);
+    end
+    return lowest;
+  endfunction
+
+  // The free way gets its own function because passing the inverted valid bits to lowest_way
+  // changed how abc mapped the callers, with longer paths in the unit timing estimates.
+  function automatic logic [WAY_WIDTH-1:0] lowest_free_way(input logic [WAYS-1:0] valid);
+    logic [WAY_WIDTH-1:0] lowest;
+    lowest = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (!valid[way]) lowest = WAY_WIDTH'(way);
+    end
+    return lowest;
+  endfunction
+
   // HASHES
   // XOR fold of the key into set-index chunks, starting at bit 0.
   function automatic logic [OPEN_SET_WIDTH-1:0] open_set_hash(
