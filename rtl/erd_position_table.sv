@@ -230,6 +230,9 @@ module erd_position_table
     end
   end
 
+  // The open-order table registers a round record like this one, but it splits its order image
+  // into the accept entry and three reject fields and keeps order bypass bits per outcome, so one
+  // shared module would have to carry both layouts.
   always_ff @(posedge clk) begin
     if (phase[3]) begin
       order_image_q   <= order_image;
