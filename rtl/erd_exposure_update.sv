@@ -112,10 +112,7 @@ module erd_exposure_update
       end
     end
 
-    free_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (!valid_after[way]) free_way = WAY_WIDTH'(way);
-    end
+    free_way = lowest_free_way(valid_after);
   end
 
   assign order_position_room = valid_after != '1;

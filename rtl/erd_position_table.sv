@@ -299,11 +299,7 @@ module erd_position_table
                    : from_order[way] ? order_bits.match : early_match_q[lane][way];
       end
 
-      match_way = '0;
-      for (int way = WAYS - 1; way >= 0; way--) begin
-        if (match[way]) match_way = WAY_WIDTH'(way);
-      end
-
+      match_way  = lowest_way(match);
       chosen_way = round_named_l0[lane] ? round_way_l0[lane] : match_way;
       if (from_report[chosen_way]) chosen_row = report_image_q[decision];
       else if (from_order[chosen_way]) chosen_row = order_image_q;
