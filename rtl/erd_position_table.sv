@@ -230,6 +230,9 @@ module erd_position_table
     end
   end
 
+  // The open-order table registers a round record like this one, but it splits its order image
+  // into the accept entry and three reject fields and keeps order bypass bits per outcome, so one
+  // shared module would have to carry both layouts.
   always_ff @(posedge clk) begin
     if (phase[3]) begin
       order_image_q   <= order_image;
@@ -296,11 +299,7 @@ module erd_position_table
                    : from_order[way] ? order_bits.match : early_match_q[lane][way];
       end
 
-      match_way = '0;
-      for (int way = WAYS - 1; way >= 0; way--) begin
-        if (match[way]) match_way = WAY_WIDTH'(way);
-      end
-
+      match_way  = lowest_way(match);
       chosen_way = round_named_l0[lane] ? round_way_l0[lane] : match_way;
       if (from_report[chosen_way]) chosen_row = report_image_q[decision];
       else if (from_order[chosen_way]) chosen_row = order_image_q;
