@@ -506,16 +506,21 @@ The units are laid out in turn with::
 Unit layouts
 ------------
 
-We ran ``make pnr TOP=<module>`` on a clone of commit 214feef, one top at a time on four threads
-(cores 4 to 7) beside the other builds of the machine, and ``make pnr-row TOP=<module>`` after
-each. The rows below are its output. A figure marked with a step comes from that step, because the
-run stopped before the final report.
+Each row below is the output of ``make pnr-row TOP=<module>`` after ``make pnr TOP=<module>`` on a
+clone of the commit it names. The runs of commit 91db935 went in two queues, each on two cores
+(cores 4 and 5, and 6 and 7) with the flow's ``NUM_CORES`` at two, beside the CI and other builds
+of the machine. A queue starts its next top only with 8 GB of memory available. The earlier runs
+were made one top at a time on four threads. ``syn/`` and the RTL of these tops are the same in
+commits ab6e5ad and 91db935, apart from one comment. The runs of commit 214feef predate the port
+delays of the current ``syn/constraint.sdc`` (see below). A figure marked with a step comes from
+that step, because the run stopped before the final report.
 
-.. list-table:: Unit layouts at 4,096 entries, commit 214feef
+.. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
-   :widths: 14 14 8 6 5 6 7 6 7 5 6 8 8
+   :widths: 12 7 12 7 6 5 6 7 6 7 5 6 8 7
 
    * - Top
+     - Commit
      - Reached
      - Cells
      - Flops
@@ -529,6 +534,7 @@ run stopped before the final report.
      - Run time
      - Peak memory
    * - ``erd_ref_price``
+     - 214feef
      - detailed placement, clock tree failed (RSZ-0060)
      - 17,354 (place)
      - 496 (synthesis)
@@ -542,6 +548,7 @@ run stopped before the final report.
      - 0:13:09 so far
      - 0.9 GB so far
    * - ``erd_check_eval``
+     - 214feef
      - detailed placement, clock tree failed (RSZ-0060)
      - 9,801 (place)
      - 1,427 (synthesis)
@@ -555,6 +562,7 @@ run stopped before the final report.
      - 0:15:34 so far
      - 0.5 GB so far
    * - ``erd_bucket_update``
+     - 214feef
      - all steps
      - 1,670
      - 0
@@ -567,29 +575,127 @@ run stopped before the final report.
      - 0
      - 0:10:59
      - 1.8 GB
+   * - ``erd_check_eval``
+     - ab6e5ad
+     - all steps
+     - 10,004
+     - 1,427
+     - 0
+     - 11.3%
+     - 607.7
+     - 0.0
+     - 20.3
+     - 0
+     - 0
+     - 1:24:14
+     - 6.0 GB
+   * - ``erd_exposure_figures``
+     - 91db935
+     - all steps
+     - 5,337
+     - 0
+     - 0
+     - 23.6%
+     - 71.0
+     - 0.0
+     - 92.0
+     - 0
+     - 0
+     - 0:22:53
+     - 1.4 GB
+   * - ``erd_order_apply``
+     - 91db935
+     - all steps
+     - 6,145
+     - 0
+     - 0
+     - 10.4%
+     - -448.8
+     - -53,615.3
+     - 73.0
+     - 0
+     - 0
+     - 1:10:19
+     - 1.8 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
-sized for the port bits. The run time of a row is the sum of the flow's step logs. Wall time of the
-whole ``make pnr`` under ``/usr/bin/time`` was 13:58 for ``erd_ref_price``, 16:38 for
-``erd_check_eval`` and 12:46 for ``erd_bucket_update``, at a peak of 0.97 GB, 0.56 GB and 1.9 GB.
+sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
+memory is the largest of any step. The whole ``make pnr`` was also run under ``/usr/bin/time``:
 
-``erd_bucket_update`` is routed with every net, no router DRC violation, +185.8 ps of setup slack at
-WC and +73.3 ps of hold slack at BC. It is combinational, so its setup figure is the margin of its
-logic within the 941 ps left between the input and output delays.
+.. list-table:: Wall time and peak memory of ``make pnr``
+   :header-rows: 1
+   :widths: 30 14 20 18 18
+
+   * - Top
+     - Commit
+     - Threads
+     - Wall time
+     - Peak RSS
+   * - ``erd_ref_price``
+     - 214feef
+     - 4
+     - 0:13:58
+     - 0.97 GB
+   * - ``erd_check_eval``
+     - 214feef
+     - 4
+     - 0:16:38
+     - 0.56 GB
+   * - ``erd_bucket_update``
+     - 214feef
+     - 4
+     - 0:12:46
+     - 1.9 GB
+   * - ``erd_check_eval``
+     - ab6e5ad
+     - 4
+     - 1:25:43
+     - 6.33 GB
+   * - ``erd_exposure_figures``
+     - 91db935
+     - 2
+     - 0:24:34
+     - 1.41 GB
+   * - ``erd_order_apply``
+     - 91db935
+     - 2
+     - 1:11:54
+     - 1.83 GB
+
+``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
+net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
+
+``erd_bucket_update`` and ``erd_exposure_figures`` are combinational, so their setup figure is the
+margin of their logic within the 941 ps left between the input and output delays.
+
+``erd_order_apply`` is routed with every net and no router DRC violation, but misses setup at WC
+by 448.8 ps at 215 endpoints, so it is not met. It is combinational as well, and its worst path
+takes 1,390 ps from ``report_lane[203]`` (bit 1 of the report's quantity) to
+``order_reservation[219]`` (bit 55 of ``notional_base``). The path subtracts the report's quantity
+from the entry's leaves, selects the live notional from the result and compares it with the
+order's 96-bit notional. Repair at every step from the floorplan on left the worst slack between
+-449 and -532 ps. In the gate the same logic runs inside one cycle from flops (the report lane's
+``report_w4_q`` in ``erd_ingress`` and the resolved entry of ``erd_order_table``) to the flop
+``otable_expo_order_reservation_l2``, which the 941 ps between the port delays of a sub-module
+layout do not model. The layout still counts as
+failed, because the constraints are the same for every top.
+
+A run of ``erd_ref_price`` on commit ab6e5ad passed the clock tree step, where hold repair added
+240 buffers, and global routing at +937.1 ps of setup slack at WC and no negative hold slack. Its
+detailed routing reached about 11 GB while other builds held the rest of the machine and was
+stopped, and its row was not kept. It is run again on commit 91db935.
 
 Hold at the ports of a unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both tops with flops stop in the clock tree step with ``RSZ-0060`` (maximum buffer count reached),
-after hold repair has inserted 3,497 buffers in ``erd_ref_price`` and 2,000 in ``erd_check_eval``.
-Every setup path meets timing there, and hold met at +7.1 ps and +31.1 ps before the clock tree.
+In the runs of commit 214feef, ``syn/constraint.sdc`` launched every input of a unit 20 ps after
+the ideal clock edge, while the clock tree gives the unit's flops 250 to 510 ps of insertion delay.
+Both tops with flops stopped in the clock tree step with ``RSZ-0060`` (maximum buffer count
+reached), after hold repair had inserted 3,497 buffers in ``erd_ref_price`` and 2,000 in
+``erd_check_eval``. We repeated the clock tree step of ``erd_ref_price`` on its placed database,
+without hold repair, and timed it with OpenSTA:
 
-The hold violations are on the paths from the input ports. The clock tree of ``erd_ref_price``
-has an insertion delay from 250 ps at a flop to 510 ps at a macro at WC (444 ps at the worst hold
-endpoint), while ``syn/constraint.sdc`` launches every input 20 ps after the ideal clock edge. We repeated the clock tree step of ``erd_ref_price`` on its placed database, without hold
-repair, and timed it with OpenSTA:
-
-.. list-table:: Worst hold paths of ``erd_ref_price`` after the clock tree, before repair
+.. list-table:: Worst hold paths of ``erd_ref_price`` after the clock tree, before repair, commit 214feef
    :header-rows: 1
    :widths: 40 30 15 15
 
@@ -606,20 +712,16 @@ repair, and timed it with OpenSTA:
      - -373.4
      - -286.0
 
-So 581 endpoints of ``erd_ref_price`` and 1,284 of ``erd_check_eval`` need several hundred ps of
-delay each, which is past the flow's buffer limit. In the gate these ports are driven by flops on
-the same clock tree, whose launch is just as late, so the violations belong to the unit's port
-model and not to the RTL. No RTL path has failed.
+In the gate these ports are driven by flops on the same clock tree, whose launch is just as late,
+so the violations belonged to the port model and not to the RTL. A virtual clock with one latency
+did not fit both corners (-123 ps at WC and -60 ps at BC with 250 ps). Since commit ab6e5ad a unit
+with flops times its port delays from the clock arrival at one of its own flops
+(``-reference_pin``), which follows the tree's delay at each corner. With that change,
+``erd_check_eval`` ran through every step and met +20.3 ps of hold slack at BC, and
+``erd_ref_price`` passed the clock tree step with 240 hold buffers.
 
-A unit top with flops can only meet hold when its port delays are referenced to the clock's
-insertion delay, for example through a virtual clock for the ports with a latency per corner taken
-from the clock tree. That is a change to ``syn/constraint.sdc`` and has not been made. With 250 ps
-of latency on such a clock, the same check of ``erd_ref_price`` gives -123 ps at WC and -60 ps at
-BC, so one figure does not fit both corners. The same check shows a second, smaller effect: the
-flow builds a separate tree for the six macros, and the write data flops of ``u_price_ram`` miss
-hold at the macro pins by up to 56 ps at BC. The flow's normal hold repair can fix that.
-
-The combinational tops have no clock tree, so the port model does not affect them.
+The combinational tops have no clock tree, so the port model affects them only through the fixed
+941 ps between the input and output delays.
 
 Gate layout
 -----------
@@ -811,7 +913,15 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the unit layout tops, only ``erd_ref_price``, ``erd_check_eval`` and ``erd_bucket_update`` were
-  run. The other 18 tops in the list above were not started.
+* Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``
+  and ``erd_order_apply`` were laid out to the end. ``erd_order_resolve`` and
+  ``erd_exposure_update`` were still running, and ``erd_order_reduce``, ``erd_order_images``,
+  ``erd_report_proc``, ``erd_position_check`` and ``erd_ref_price`` were queued after them. The
+  other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``,
+  ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``, ``erd_account_state``,
+  ``erd_credit_check`` and ``erd_fwd_history``) were not started.
+* No combinational sub-module was laid out with port delays taken from the flops that drive and
+  sample it in the gate, so the setup of the loop round is timed only by ``make synth``, before
+  placement.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef, and no gate-level
   test was run on a netlist of a later commit.
