@@ -617,6 +617,20 @@ that step, because the run stopped before the final report.
      - 0
      - 1:10:19
      - 1.8 GB
+   * - ``erd_exposure_update``
+     - 91db935
+     - all steps
+     - 11,299
+     - 0
+     - 0
+     - 3.5%
+     - 167.0
+     - 0.0
+     - 61.6
+     - 0
+     - 0
+     - 1:18:51
+     - 5.5 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -661,12 +675,20 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 1:11:54
      - 1.83 GB
+   * - ``erd_exposure_update``
+     - 91db935
+     - 2
+     - 1:20:32
+     - 5.49 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
 
-``erd_bucket_update`` and ``erd_exposure_figures`` are combinational, so their setup figure is the
-margin of their logic within the 941 ps left between the input and output delays.
+``erd_bucket_update``, ``erd_exposure_figures`` and ``erd_exposure_update`` are combinational, so
+their setup figure is the margin of their logic within the 941 ps left between the input and
+output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for its 5,193
+cells. Placement and repair more than doubled its cells with buffers on the long nets to the pins,
+and detailed routing took 58:49 of the run at a peak of 5.5 GB.
 
 ``erd_order_apply`` is routed with every net and no router DRC violation, but misses setup at WC
 by 448.8 ps at 215 endpoints, so it is not met. It is combinational as well, and its worst path
@@ -913,10 +935,10 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``
-  and ``erd_order_apply`` were laid out to the end. ``erd_order_resolve`` and
-  ``erd_exposure_update`` were still running, and ``erd_order_reduce``, ``erd_order_images``,
-  ``erd_report_proc``, ``erd_position_check`` and ``erd_ref_price`` were queued after them. The
+* Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``,
+  ``erd_exposure_update`` and ``erd_order_apply`` were laid out to the end. ``erd_order_resolve``
+  and ``erd_position_check`` were still running, and ``erd_order_reduce``, ``erd_order_images``,
+  ``erd_report_proc`` and ``erd_ref_price`` were queued after them. The
   other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``,
   ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``, ``erd_account_state``,
   ``erd_credit_check`` and ``erd_fwd_history``) were not started.
