@@ -631,6 +631,20 @@ that step, because the run stopped before the final report.
      - 0
      - 1:18:51
      - 5.5 GB
+   * - ``erd_order_resolve``
+     - 91db935
+     - all steps
+     - 7,790
+     - 0
+     - 0
+     - 13.4%
+     - 30.8
+     - 0.0
+     - 76.8
+     - 0
+     - 0
+     - 0:53:10
+     - 2.3 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -680,27 +694,40 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 1:20:32
      - 5.49 GB
+   * - ``erd_order_resolve``
+     - 91db935
+     - 2
+     - 0:54:41
+     - 2.27 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
 
-``erd_bucket_update``, ``erd_exposure_figures`` and ``erd_exposure_update`` are combinational, so
-their setup figure is the margin of their logic within the 941 ps left between the input and
-output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for its 5,193
-cells. Placement and repair more than doubled its cells with buffers on the long nets to the pins,
-and detailed routing took 58:49 of the run at a peak of 5.5 GB.
+``erd_bucket_update``, ``erd_exposure_figures``, ``erd_exposure_update`` and ``erd_order_resolve``
+are combinational, so their setup figure is the margin of their logic within the 941 ps left between
+the input and output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for
+its 5,193 cells. Placement more than doubled its cells, mostly with the buffers that the resizer
+puts on the input and output ports (2,446 and 1,762), and detailed routing took 58:49 of the run at
+a peak of 5.5 GB.
 
-``erd_order_apply`` is routed with every net and no router DRC violation, but misses setup at WC
-by 448.8 ps at 215 endpoints, so it is not met. It is combinational as well, and its worst path
-takes 1,390 ps from ``report_lane[203]`` (bit 1 of the report's quantity) to
-``order_reservation[219]`` (bit 55 of ``notional_base``). The path subtracts the report's quantity
-from the entry's leaves, selects the live notional from the result and compares it with the
-order's 96-bit notional. Repair at every step from the floorplan on left the worst slack between
--449 and -532 ps. In the gate the same logic runs inside one cycle from flops (the report lane's
+``erd_order_apply`` is routed with every net and no router DRC violation, but misses setup at WC by
+448.8 ps at 215 endpoints, so it is not met. It is combinational as well, and its worst path takes
+1,390 ps from ``report_lane[203]`` (bit 1 of the report's quantity) to ``order_reservation[219]``
+(bit 55 of ``notional_base``). The path subtracts the report's quantity from the entry's leaves,
+selects the live notional from the result and compares it with the order's 96-bit notional. Repair
+after placement, in the clock tree step and after global routing left the worst slack between -449
+and -532 ps. In the gate the same logic runs inside one cycle from flops (the report lane's
 ``report_w4_q`` in ``erd_ingress`` and the resolved entry of ``erd_order_table``) to the flop
 ``otable_expo_order_reservation_l2``, which the 941 ps between the port delays of a sub-module
-layout do not model. The layout still counts as
-failed, because the constraints are the same for every top.
+layout do not model. The layout still counts as failed, because the constraints are the same for
+every top.
+
+``erd_position_check`` was still running when these rows were taken, and its last completed step was
+detailed placement. There it missed setup at WC by 590.8 ps, with a path of 1,532 ps from
+``report_first`` to ``long_over``, so it is expected to fail the same way as ``erd_order_apply``. In
+the gate ``report_first`` comes from the flop ``round_q`` of ``erd_exposure`` and ``long_over``
+loads ``long_over_q``, and ``make synth`` on commit e4532a7 met setup at every endpoint of
+``u_exposure`` (+448.2 ps at worst, at ``short_over_q``).
 
 A run of ``erd_ref_price`` on commit ab6e5ad passed the clock tree step, where hold repair added
 240 buffers, and global routing at +937.1 ps of setup slack at WC and no negative hold slack. Its
@@ -936,8 +963,9 @@ What was not run
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
 * Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``,
-  ``erd_exposure_update`` and ``erd_order_apply`` were laid out to the end. ``erd_order_resolve``
-  and ``erd_position_check`` were still running, and ``erd_order_reduce``, ``erd_order_images``,
+  ``erd_exposure_update``, ``erd_order_resolve`` and ``erd_order_apply`` were laid out to the end.
+  ``erd_position_check`` (last completed step detailed placement) and ``erd_order_reduce``
+  (in synthesis) were still running, and ``erd_order_images``,
   ``erd_report_proc`` and ``erd_ref_price`` were queued after them. The
   other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``,
   ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``, ``erd_account_state``,
