@@ -154,15 +154,15 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   doc/timing.rst).
 - Unit layouts are not finished. Of the 21 layout tops, erd_bucket_update, erd_check_eval,
   erd_exposure_figures, erd_exposure_update and erd_order_resolve met every figure, and
-  erd_order_apply was routed cleanly but misses setup at WC by 448.8 ps (make pnr
-  TOP=erd_order_apply, commit 91db935). Its worst path takes 1,390 ps from the report's quantity to
-  the notional of the order's reservation, more than the 941 ps that a combinational sub-module has
-  between its 706 ps input and output delays. In the gate the same logic runs from flop to flop in
-  one cycle and ends at a flop of erd_order_table. erd_position_check (last completed step detailed
-  placement, at -590.8 ps of setup slack at WC) and erd_order_reduce are still running,
-  erd_order_images, erd_report_proc and erd_ref_price are queued, and the other ten tops have not
-  been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing, where it was
-  stopped at about 11 GB while other builds held the machine.
+  erd_order_apply was routed with no unrouted net or DRC violation but misses setup at WC by 448.8
+  ps (make pnr TOP=erd_order_apply, commit 91db935). Its worst path takes 1,390 ps from the report's
+  quantity to the notional of the order's reservation, more than the 941 ps that a combinational
+  sub-module has between its 706 ps input and output delays. In the gate the same logic runs from
+  flop to flop in one cycle and ends at a flop of erd_order_table. erd_position_check (last
+  completed step detailed placement, at -590.8 ps of setup slack at WC) and erd_order_reduce are
+  still running, erd_order_images, erd_report_proc and erd_ref_price are queued, and the other ten
+  tops have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing,
+  where it was stopped at about 11 GB while other builds held the machine.
 - The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
