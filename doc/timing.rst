@@ -645,6 +645,20 @@ that step, because the run stopped before the final report.
      - 0
      - 0:53:10
      - 2.3 GB
+   * - ``erd_position_check``
+     - 91db935
+     - detailed placement, clock tree running
+     - 29,647 (place)
+     - 0 (synthesis)
+     - 0 (place)
+     - 26.1% (place)
+     - -590.8 (place)
+     - -86,557.3 (place)
+     - 138.9 (place)
+     - not reached
+     - not reached
+     - 0:14:43 so far
+     - 0.7 GB so far
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
