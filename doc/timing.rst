@@ -647,17 +647,17 @@ that step, because the run stopped before the final report.
      - 2.3 GB
    * - ``erd_position_check``
      - 91db935
-     - detailed placement, clock tree running
-     - 29,647 (place)
+     - clock tree, global routing running
+     - 29,768 (clock tree)
      - 0 (synthesis)
-     - 0 (place)
-     - 26.1% (place)
-     - -590.8 (place)
-     - -86,557.3 (place)
-     - 138.9 (place)
+     - 0 (clock tree)
+     - 26.4% (clock tree)
+     - -441.0 (clock tree)
+     - -65,716.6 (clock tree)
+     - 139.0 (clock tree)
      - not reached
      - not reached
-     - 0:14:43 so far
+     - 0:27:00 so far
      - 0.7 GB so far
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
@@ -737,11 +737,12 @@ layout do not model. The layout still counts as failed, because the constraints 
 every top.
 
 ``erd_position_check`` was still running when these rows were taken, and its last completed step was
-detailed placement. There it missed setup at WC by 590.8 ps, with a path of 1,532 ps from
-``report_first`` to ``long_over``, so it is expected to fail the same way as ``erd_order_apply``. In
-the gate ``report_first`` comes from the flop ``round_q`` of ``erd_exposure`` and ``long_over``
-loads ``long_over_q``, and ``make synth`` on commit e4532a7 met setup at every endpoint of
-``u_exposure`` (+448.2 ps at worst, at ``short_over_q``).
+the clock tree. It missed setup at WC by 590.8 ps after detailed placement, with a path of 1,532 ps
+from ``report_first`` to ``long_over``, and by 441.0 ps after the clock tree, so it is expected to
+fail the same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
+``round_q`` of ``erd_exposure`` and ``long_over`` loads ``long_over_q``, and ``make synth`` on
+commit e4532a7 met setup at every endpoint of ``u_exposure`` (+448.2 ps at worst, at
+``short_over_q``).
 
 A run of ``erd_ref_price`` on commit ab6e5ad passed the clock tree step, where hold repair added
 240 buffers, and global routing at +937.1 ps of setup slack at WC and no negative hold slack. Its
@@ -978,12 +979,12 @@ What was not run
 * The whole gate was not laid out again. Its best run stopped in global placement.
 * Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``,
   ``erd_exposure_update``, ``erd_order_resolve`` and ``erd_order_apply`` were laid out to the end.
-  ``erd_position_check`` (last completed step detailed placement) and ``erd_order_reduce``
-  (in synthesis) were still running, and ``erd_order_images``,
-  ``erd_report_proc`` and ``erd_ref_price`` were queued after them. The
-  other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``,
-  ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``, ``erd_account_state``,
-  ``erd_credit_check`` and ``erd_fwd_history``) were not started.
+  ``erd_position_check`` (last completed step the clock tree) and ``erd_order_reduce`` (last
+  completed step the resizing after global placement) were still running, and ``erd_order_images``,
+  ``erd_report_proc`` and ``erd_ref_price`` were queued after them. The other ten tops
+  (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``, ``erd_rate_kill``,
+  ``erd_audit``, ``erd_position_table``, ``erd_account_state``, ``erd_credit_check`` and
+  ``erd_fwd_history``) were not started.
 * No combinational sub-module was laid out with port delays taken from the flops that drive and
   sample it in the gate, so the setup of the loop round is timed only by ``make synth``, before
   placement.

@@ -128,7 +128,7 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Formal | proofs close | 10 of 10 pass, the longest in 89 s, on commit c688aef: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run. The four rows drawn later on the walker and kill bits (m52 to m55) were run alone on commit f0b39c4. m52 was killed by walk_clear_rekill, and m53, m54 and m55 were proved equivalent by eqy, with 513 s of CPU in the rows | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,593 of 2,594 (100.0%), branches 1,292 of 1,301 (99.3%), 113 of 113 cover points hit, over 147 passing runs on commit c688aef | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps, commit 91db935), erd_exposure_update (+167.0 ps, +61.6 ps, commit 91db935) and erd_order_resolve (+30.8 ps, +76.8 ps, commit 91db935). erd_order_apply routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps, not met (commit 91db935). erd_position_check still running, at -590.8 ps setup at WC after detailed placement. One more top running, three queued, ten not started | make pnr TOP=module, make pnr-row |
+| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps, commit 91db935), erd_exposure_update (+167.0 ps, +61.6 ps, commit 91db935) and erd_order_resolve (+30.8 ps, +76.8 ps, commit 91db935). erd_order_apply routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps, not met (commit 91db935). erd_position_check still running, at -441.0 ps setup at WC after the clock tree step. One more top running, three queued, ten not started | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | smoke seed 1 passed on the 605,717-cell netlist of commit 214feef at cycle 5,214, with the streams open 4,098 cycles after reset release as on the RTL. Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
 
 Six of the 21 layout tops have been laid out to the end, and five of them met every figure.
@@ -159,10 +159,10 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   quantity to the notional of the order's reservation, more than the 941 ps that a combinational
   sub-module has between its 706 ps input and output delays. In the gate the same logic runs from
   flop to flop in one cycle and ends at a flop of erd_order_table. erd_position_check (last
-  completed step detailed placement, at -590.8 ps of setup slack at WC) and erd_order_reduce are
-  still running, erd_order_images, erd_report_proc and erd_ref_price are queued, and the other ten
-  tops have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing,
-  where it was stopped at about 11 GB while other builds held the machine.
+  completed step the clock tree, at -441.0 ps of setup slack at WC) and erd_order_reduce are still
+  running, erd_order_images, erd_report_proc and erd_ref_price are queued, and the other ten tops
+  have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing, where it
+  was stopped at about 11 GB while other builds held the machine.
 - The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
