@@ -980,11 +980,12 @@ What was not run
 * Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``,
   ``erd_exposure_update``, ``erd_order_resolve`` and ``erd_order_apply`` were laid out to the end.
   ``erd_position_check`` (last completed step the clock tree) and ``erd_order_reduce`` (last
-  completed step the resizing after global placement) were still running, and ``erd_order_images``,
-  ``erd_report_proc`` and ``erd_ref_price`` were queued after them. The other ten tops
-  (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``, ``erd_rate_kill``,
-  ``erd_audit``, ``erd_position_table``, ``erd_account_state``, ``erd_credit_check`` and
-  ``erd_fwd_history``) were not started.
+  completed step detailed placement, at -237.3 ps of setup slack at WC from ``rows[70]`` to
+  ``first_entry[175]``) were still running, and ``erd_order_images``, ``erd_report_proc`` and
+  ``erd_ref_price`` were queued after them. The other ten tops (``erd_ingress``, ``erd_regs``,
+  ``erd_ref_tables``, ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``,
+  ``erd_position_table``, ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were
+  not started.
 * No combinational sub-module was laid out with port delays taken from the flops that drive and
   sample it in the gate, so the setup of the loop round is timed only by ``make synth``, before
   placement.
