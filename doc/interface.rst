@@ -618,7 +618,7 @@ Every order that is not rejected with FRAMING, BAD_FIELD or GATE_DISABLED uses i
 follows:
 
 - elapsed = tod at t0 minus the bucket time, modulo 2^64. An elapsed value of 2^63 or more is a step
-  backwards and refills nothing.
+  backwards and counts as 0, so it refills nothing but the level is still clipped to the burst.
 - level' = min(level + elapsed x rate, burst x 2^32), computed exactly.
 - A new order or replace passes when level' is at least 2^32, and takes 2^32 if it is accepted. A
   cancel never takes a token.
