@@ -230,3 +230,12 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
   reference model leaves a read of any writable register unchecked for two cycles after a write of
   it, so such a read is checked against neither value.
+- The AXI4-Lite ready and response rules at the ports (awready and wready low from their handshake
+  to the b handshake, arready low until the read data is taken, a held response unchanged) are
+  checked only in register_map_traffic and control_skew. The other tests rely on make formal's
+  proof of the slave alone. The reference model does not model TABLE_STATUS.busy, and a counter
+  read during traffic is checked only for never going back and for not passing the orders and
+  reports taken.
+- A kill's gate cancels wait for idle report slots, so while a report arrives in every window the
+  walker sends none. The walk bound of doc/interface.rst holds with the report lane idle.
+  session_interleave pauses its reports during its kill for that reason.
