@@ -367,7 +367,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[42] = '{
+  localparam string test_names[45] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -409,7 +409,7 @@ module erd_tb_top;
       "bucket_disabled",
       "register_map_traffic",
       "reset_mid_access",
-      "control_skew"
+      "control_skew",
       "bucket_reasons",
       "audit_fifo_depth",
       "session_interleave"
