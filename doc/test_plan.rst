@@ -767,7 +767,7 @@ Results
 
 ``make coverage`` reports the runs of ``make test``, whose top-level build records line and
 cover-point coverage, so ``make ci`` runs the test list once for both. In a rehearsal of
-``.ci/run`` from a clean clone of commit c688aef, all 147 runs of the test list passed and were
+``.ci/run`` from a clean clone of commit 60ec082, all 169 runs of the test list passed and were
 measured, and the target passed.
 
 .. list-table:: Measured coverage
@@ -780,23 +780,23 @@ measured, and the target passed.
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 2,593
-     - 2,594
+     - 2,590
+     - 2,591
      - 100.0%
      - 90%
    * - Branches in ``rtl/``
-     - 1,292
-     - 1,301
+     - 1,282
+     - 1,291
      - 99.3%
      - 90%
    * - Cover points
-     - 113
-     - 113
+     - 115
+     - 115
      - all hit
      - all hit
 
 The per-unit figures below come from the run before it, of 144 runs, which left the same count of
-lines and branches uncovered (1 and 9). They were not taken again on commit c688aef. Every unit not
+lines and branches uncovered (1 and 9). They were not taken again on commit 60ec082. Every unit not
 at 100% in that run is listed with what its uncovered code needs.
 
 .. list-table:: Units below 100%
@@ -823,7 +823,7 @@ at 100% in that run is listed with what its uncovered code needs.
 
 Verilator 5.052 never counts an ``if`` arm whose body is a bare ``return``, because the arm's
 counter is placed after the return. We keep such arms in the count as uncovered rather than exclude
-them. They are ``erd_exposure.sv`` 98 and 107, ``erd_order_resolve.sv`` 113 to 115 and
+them. They are ``erd_exposure.sv`` 98 and 107, ``erd_order_resolve.sv`` 104 to 106 and
 ``erd_order_table.sv`` 89 and 95 (with the return on line 96). The count of each function's block
 less the count of the arm's ``else`` gives the times the arm was taken, and it is above zero for
 every one of them. The ``if`` arm at ``erd_exposure_figures.sv`` 95 is the same case. It was taken

@@ -647,18 +647,18 @@ that step, because the run stopped before the final report.
      - 2.3 GB
    * - ``erd_position_check``
      - 91db935
-     - clock tree, global routing running
-     - 29,768 (clock tree)
-     - 0 (synthesis)
-     - 0 (clock tree)
-     - 26.4% (clock tree)
-     - -441.0 (clock tree)
-     - -65,716.6 (clock tree)
-     - 139.0 (clock tree)
-     - not reached
-     - not reached
-     - 0:27:00 so far
-     - 0.7 GB so far
+     - all steps
+     - 29,842
+     - 0
+     - 0
+     - 26.5%
+     - -412.5
+     - -57,809.0
+     - 136.7
+     - 0
+     - 0
+     - 1:10:58
+     - 4.6 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -713,6 +713,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 0:54:41
      - 2.27 GB
+   * - ``erd_position_check``
+     - 91db935
+     - 2
+     - 1:12:46
+     - 4.82 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
@@ -736,10 +741,10 @@ and -532 ps. In the gate the same logic runs inside one cycle from flops (the re
 layout do not model. The layout still counts as failed, because the constraints are the same for
 every top.
 
-``erd_position_check`` was still running when these rows were taken, and its last completed step was
-the clock tree. It missed setup at WC by 590.8 ps after detailed placement, with a path of 1,532 ps
-from ``report_first`` to ``long_over``, and by 441.0 ps after the clock tree, so it is expected to
-fail the same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
+``erd_position_check`` is routed with every net and no router DRC violation, but misses setup at WC
+by 412.5 ps, so it is not met. It missed by 590.8 ps after detailed placement, with a path of
+1,532 ps from ``report_first`` to ``long_over``, and by 441.0 ps after the clock tree. It fails the
+same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
 ``round_q`` of ``erd_exposure`` and ``long_over`` loads ``long_over_q``, and ``make synth`` on
 commit e4532a7 met setup at every endpoint of ``u_exposure`` (+448.2 ps at worst, at
 ``short_over_q``).
@@ -996,11 +1001,17 @@ It took 1:56:34 at a peak of 1.95 GB (``/usr/bin/time``), with 41% of a core on 
 CI rehearsal, two layouts and other builds shared. The flow's ``synth_stat.txt`` counts 603,423
 standard cells, 63,279 of them flops (47,925 ``DFFHQx4`` and 15,354 ``DFFASRHQNx1``), and 89 macros
 (83 ``fakeram7_256x256`` and 6 ``fakeram7_2048x39``). The reset check (``make gls`` with
-``GLS_PARTS=reset`` and ``NETLIST`` set to that netlist) compiled in 2 min 45 s at a peak of
-6.9 GB, and its run started at 14:45 UTC and had not finished when these notes were written. The scoreboard build of that netlist had not started,
-because it waits for the Icarus compile and for enough free memory. So no gate-level result of
-commit 91db935 is recorded yet, and the figures below that name a netlist are those of older
-commits.
+``GLS_PARTS=reset`` and ``NETLIST`` set to that netlist) compiled in 2 min 45 s at a peak of 6.9 GB,
+and its run passed in 46 min 4 s at a peak of 2.5 GB. Every control output was known in all 4,366
+cycles and low while the gate was in reset, reset was released in cycle 4, the streams opened in
+cycle 4,102, and all 1,023 STATUS reads during init came back known. The scoreboard build of that
+netlist took 38 min 14 s at a peak of 6.7 GB. Seed 1 of ``smoke``, ``static_checks``, ``reports``,
+``exposure``, ``buckets``, ``skid_backpressure``, ``kill``, ``commit``, ``full_rate`` and
+``walk_rate`` passed on it, each with the bound of ``gls.mk``. ``smoke`` passed at cycle 5,214 in 1
+min 4 s, ``full_rate`` at 22,126 in 3 min 54 s and ``walk_rate`` at 51,944, the cycle of the RTL at
+this size, in 17 min 28 s. ``kill_during_init`` and ``reset_traffic`` passed too, at 24,318 (the RTL
+cycle) and 23,549. ``random_mix`` was started after them and had not finished when these notes were
+written.
 
 The new bounds were tried on the RTL of commit 91db935 at this size, built like the RTL row of the
 table below (31 min 19 s, 4.2 GB). ``walk_rate``, ``kill_during_init`` and ``reset_traffic`` passed
@@ -1044,10 +1055,20 @@ other builds, so the times are wall clock under load.
      - 5,214
      - 3.8 GB build
    * - Reset check, Icarus, netlist of commit 91db935
-     - not finished
-     - compile 2 min 45 s, run started 14:45 UTC
-     - not yet
-     - 6.9 GB compile
+     - passed
+     - compile 2 min 45 s, run 46 min 4 s
+     - 4,366
+     - 6.9 GB compile, 2.5 GB run
+   * - ``smoke`` seed 1, Verilator, netlist of commit 91db935, flop models of ``dv/gls/cells``
+     - passed
+     - build 38 min 14 s, run 1 min 4 s
+     - 5,214
+     - 6.7 GB build, 69 MB run
+   * - ``walk_rate`` seed 1, Verilator, netlist of commit 91db935
+     - passed
+     - run 17 min 28 s
+     - 51,944
+     - 69 MB run
    * - ``walk_rate``, ``kill_during_init`` and ``reset_traffic`` seed 1 on the RTL of commit
        91db935 at ``ERD_SIZE_PNR``, bounds of ``gls.mk``
      - passed
@@ -1074,17 +1095,15 @@ What was not run
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
 * Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``,
-  ``erd_exposure_update``, ``erd_order_resolve`` and ``erd_order_apply`` were laid out to the end.
-  ``erd_position_check`` (last completed step the clock tree) and ``erd_order_reduce`` (last
-  completed step detailed placement, at -237.3 ps of setup slack at WC from ``rows[70]`` to
-  ``first_entry[175]``) were still running, and ``erd_order_images``, ``erd_report_proc`` and
-  ``erd_ref_price`` were queued after them. The other ten tops (``erd_ingress``, ``erd_regs``,
-  ``erd_ref_tables``, ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``,
-  ``erd_position_table``, ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were
-  not started.
+  ``erd_exposure_update``, ``erd_order_resolve``, ``erd_order_apply`` and ``erd_position_check``
+  were laid out to the end. ``erd_order_reduce`` (last completed step the clock tree, at -237.3 ps
+  of setup slack at WC after detailed placement from ``rows[70]`` to ``first_entry[175]``) and
+  ``erd_ref_price`` were still running, and ``erd_order_images`` and ``erd_report_proc`` were queued
+  after them. The other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``,
+  ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
+  ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were not started.
 * No combinational sub-module was laid out with port delays taken from the flops that drive and
   sample it in the gate, so the setup of the loop round is timed only by ``make synth``, before
   placement.
-* The reset check of ``make gls`` was not run on the netlist of commit 214feef. On the netlist of
-  commit 91db935 it was started but had not finished when these notes were written, and the
-  scoreboard tests were not run on that netlist.
+* The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
+  tests, only those named above were run on a netlist, on seed 1.

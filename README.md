@@ -125,13 +125,13 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +248.2 ps after synthesis at full size, no failing endpoint (commit e4532a7) | make synth |
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
-| Formal | proofs close | 10 of 10 pass, the longest in 89 s, on commit c688aef: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
+| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit 60ec082, the longest in 235 s on four cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run. The four rows drawn later on the walker and kill bits (m52 to m55) were run alone on commit f0b39c4. m52 was killed by walk_clear_rekill, and m53, m54 and m55 were proved equivalent by eqy, with 513 s of CPU in the rows | make mutants |
-| Coverage | 90% of lines and branches, every cover point | lines 2,593 of 2,594 (100.0%), branches 1,292 of 1,301 (99.3%), 113 of 113 cover points hit, over 147 passing runs on commit c688aef | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps, commit 91db935), erd_exposure_update (+167.0 ps, +61.6 ps, commit 91db935) and erd_order_resolve (+30.8 ps, +76.8 ps, commit 91db935). erd_order_apply routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps, not met (commit 91db935). erd_position_check still running, at -441.0 ps setup at WC after the clock tree step. One more top running, three queued, ten not started | make pnr TOP=module, make pnr-row |
-| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | not yet measured on commit 91db935: its netlist (603,423 cells, 63,279 flops, 89 macros) was synthesized, its reset check had not finished and its scoreboard tests were not run. Older netlists: smoke seed 1 passed on the 605,717-cell netlist of commit 214feef at cycle 5,214, with the streams open 4,098 cycles after reset release as on the RTL. Reset from X passed on the netlist of commit d1965cf, with every control output and STATUS read known in all 4,366 cycles through init | make gls |
+| Coverage | 90% of lines and branches, every cover point | lines 2,590 of 2,591 (100.0%), branches 1,282 of 1,291 (99.3%), 115 of 115 cover points hit, over 169 passing runs in the .ci/run rehearsal of commit 60ec082 | make coverage |
+| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935). Two tops running, two queued, ten not started | make pnr TOP=module, make pnr-row |
+| Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
-Six of the 21 layout tops have been laid out to the end, and five of them met every figure.
+Seven of the 21 layout tops have been laid out to the end, and five of them met every figure.
 Timing, the layouts and the gate-level test are described in [doc/timing.rst](doc/timing.rst).
 
 ## Known issues
@@ -153,27 +153,27 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   global placement and pin placement, and was stopped in the main global placement (make pnr,
   doc/timing.rst).
 - Unit layouts are not finished. Of the 21 layout tops, erd_bucket_update, erd_check_eval,
-  erd_exposure_figures, erd_exposure_update and erd_order_resolve met every figure, and
-  erd_order_apply was routed with no unrouted net or DRC violation but misses setup at WC by 448.8
-  ps (make pnr TOP=erd_order_apply, commit 91db935). Its worst path takes 1,390 ps from the report's
-  quantity to the notional of the order's reservation, more than the 941 ps that a combinational
-  sub-module has between its 706 ps input and output delays. In the gate the same logic runs from
-  flop to flop in one cycle and ends at a flop of erd_order_table. erd_position_check (last
-  completed step the clock tree, at -441.0 ps of setup slack at WC) and erd_order_reduce are still
-  running, erd_order_images, erd_report_proc and erd_ref_price are queued, and the other ten tops
-  have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing, where it
-  was stopped at about 11 GB while other builds held the machine.
+  erd_exposure_figures, erd_exposure_update and erd_order_resolve met every figure. erd_order_apply
+  and erd_position_check were routed with no unrouted net or DRC violation but miss setup at WC by
+  448.8 ps and 412.5 ps (make pnr TOP=module, commit 91db935). Their worst paths (1,390 ps from the
+  report's quantity to the notional of the order's reservation, and 1,532 ps from report_first to
+  long_over) are longer than the 941 ps that a combinational sub-module has between its 706 ps input
+  and output delays. In the gate each runs from flop to flop within one cycle, and make synth on
+  commit e4532a7 met setup on them at full size, so the next step is port delays per sub-module
+  taken from the flops that drive and sample it in the gate. erd_order_reduce and erd_ref_price were
+  still running at this commit, erd_order_images and erd_report_proc were queued, and the other ten
+  tops have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing,
+  where it was stopped at about 11 GB while other builds held the machine.
 - The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
   netlist of commit 214feef. The flop models are two-state and leave X handling to the reset
-  check, which keeps the library in Icarus and was not run on that netlist. On the netlist of
-  commit 91db935 the reset check had not finished when this was written, and no scoreboard test
-  has run.
+  check, which keeps the library in Icarus.
 - The watchdog bound of a make gls run is its row in dv/tests/test_list plus the cycles that the
   4,096-entry tables add to the inits, walks and read-backs that dv/gls/test_scale lists for the
   test. Only walk_rate, kill_during_init, reset_traffic and random_mix are listed, and the first
-  three passed with their new bounds on the RTL of commit 91db935 at that size. The other tests
+  three passed with their new bounds on the RTL of commit 91db935 at that size, and walk_rate also
+  on its netlist. The other tests
   that wait for a walk or sweep a whole table get one init only and can still be stopped by the
   watchdog at that size. The read-back of random_mix is counted from the register timing and the
   interface bound for a state-table command rather than measured, and random_mix has not run to
