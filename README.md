@@ -94,12 +94,11 @@ top-level tests and the proofs run side by side on the machine's cores, and then
 report runs beside make mutants. Every Verilator build compiles through one ccache folder,
 build/ccache, so make mutants takes its baselines from the objects that make test compiled.
 
-A run of .ci/run from a clean clone of commit c688aef with an empty HOME, on four cores
-(taskset -c 0-3) of a machine that a layout and other builds shared, took 2,698 s and 176
-CPU-minutes, and every target passed. On two cores, a run of commit d0b8f4c took 5,921 s and 170
-CPU-minutes, and every target passed. That commit has the same build scripts but three fewer
-top-level runs, one fewer proof and neither the walker rearm nor the bucket rule. c688aef was not
-run on two cores (see Known issues).
+A run of .ci/run from a clean clone of commit 60ec082 with an empty HOME, on four cores (taskset -c
+0-3) of a machine that two layouts and a gate-level run shared, took 5,653 s and 266 CPU-minutes.
+Every target passed except make mutants, whose m34 proof timed out (see Known issues). On two cores,
+a run of commit d0b8f4c took 5,921 s and 170 CPU-minutes, and every target passed. That commit has
+fewer tests and proofs, and 60ec082 was not run on two cores (see Known issues).
 
 make mutants fits because each row builds on one compile job with ccache (installed by .ci/run)
 serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
@@ -126,7 +125,7 @@ sub-modules. The layout tops and their sizes are listed in [doc/timing.rst](doc/
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit 60ec082, the longest in 235 s on four cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 30 live rows on commit c688aef: 25 killed, 3 proved equivalent by eqy (m34, m39, m42), 2 waived with an argument from the code (m38, m41), 0 not run. The four rows drawn later on the walker and kill bits (m52 to m55) were run alone on commit f0b39c4. m52 was killed by walk_clear_rekill, and m53, m54 and m55 were proved equivalent by eqy, with 513 s of CPU in the rows | make mutants |
+| Mutants | every live mutant killed or shown equivalent | 34 live rows in the .ci/run rehearsal of commit 60ec082: 26 killed, 5 proved equivalent by eqy (m39, m42, m53, m54, m55), 2 waived with an argument from the code (m38, m41), and m34 (proved equivalent in earlier runs) timed out at the 600 s proof limit on four loaded cores, so that run failed. Run again alone on two cores, the m34 proof passed in 375 s | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,590 of 2,591 (100.0%), branches 1,282 of 1,291 (99.3%), 115 of 115 cover points hit, over 169 passing runs in the .ci/run rehearsal of commit 60ec082 | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935). Two tops running, two queued, ten not started | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
@@ -178,14 +177,16 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   watchdog at that size. The read-back of random_mix is counted from the register timing and the
   interface bound for a state-table command rather than measured, and random_mix has not run to
   its end at that size with the new bound, on the RTL or on a netlist.
-- The CPU time of .ci/run rose from 170 to 176 CPU-minutes with the walker rearm, the bucket rule
-  and their tests, so a run on two cores was expected to take about 6,100 s, above the 6,000 s aimed
-  at. The open-order unit testbench is now verilated without the life, DFG and localize passes
-  (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class header and recompiled it
-  whole. make mutants ROWS="m37 m49 m50", after make unit-test of that testbench alone, went from
-  724 to 182 s of CPU, with the rows at 54, 40 and 56 s against 230, 230 and 236 s, while the
-  open-order unit run takes 5.6 s of CPU instead of 2.5 s. The whole .ci/run has not been measured
-  since.
+- The CPU time of .ci/run was 266 CPU-minutes in the rehearsal of commit 60ec082, against 176 for
+  commit c688aef, with 20 more top-level runs and four more mutant rows. Both runs shared the
+  machine with layouts, and this one with more builds, so part of the rise may be contention. A run
+  on two cores could exceed the 7,200 s CI limit and has not been measured. In that rehearsal the
+  eqy proof of m34 timed out at its 600 s limit with four rows running on four loaded cores. It
+  passed in 375 s alone on two cores and in 274 s in an earlier run beside a layout, so the limit
+  leaves little margin under load. The open-order unit testbench is verilated without the life, DFG
+  and localize passes (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class
+  header and recompiled it whole. That took make mutants ROWS="m37 m49 m50" from 724 to 182 s of
+  CPU.
 - Rows m44 and m46 (booth) and m45 (exposure) also change their testbench's class header, so each
   recompiles its testbench. The same passes turned off would cost more run time than they save
   (booth run 171 s instead of 47 s, exposure run 81 s instead of 59 s), so those testbenches keep
