@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, and again later by a
 reader of the plan and the requirements. Each finding below was worked as a concrete case against the
 plan and fixed there. The last column names the directed test or run that covers the case in this
-repository. A row that says "no test yet" has none.
+repository.
 
 The exposure loop was later rebuilt so that the order and the report of one window pass through
 the loop together in one four-cycle round, the earlier arrival first and a report first on a tie,
@@ -67,21 +67,26 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - top tests round_follow (a fill and an order in one window in every arrangement, then orders one
        to six windows later that need both changes), round_reject_keeps_report,
        pipeline_duplicate_after_two_idle, pipeline_fill_and_new_one_key; unit tests order_table and
-       exposure (dropped writes); table pipeline model (make model)
+       exposure (a report and an order of one key or account in one window); table pipeline model
+       (make model)
    * - DR3
      - An order rejected for another reason discarded its token refill, so a later order refilled from
        too old a time and was rejected for rate.
      - high
-     - Every order writes back its refilled level and arrival time. Only taking the token depends on
-       the verdict.
-     - unit test exposure (bucket written by rejected orders); top test buckets
+     - Every order that uses its buckets writes back its refilled level and arrival time, whether it
+       is accepted or rejected, and only taking the token depends on the verdict. An order rejected
+       with FRAMING, BAD_FIELD or GATE_DISABLED uses neither bucket (rows BK1 to BK6).
+     - unit test exposure (buckets written by a killed order and kept by framing and disabled
+       ones); top tests buckets (an order rejected for its tick still refills) and
+       bucket_reasons (a reject moves the bucket time exactly when its reason uses the bucket)
    * - DR4
      - A walker visit marked up to four ways, making up to four history entries and audit records in one
        event, which overflowed the history and the audit FIFO.
      - high
      - A visit marks at most one entry. The walker comes back to a set while a visit leaves entries
        there (rows WK1 to WK9 for the current form).
-     - unit test order_table (one mark per visit); bound checker erd_order_table_chk (one history push per event); top test kill
+     - unit test order_table (one mark per visit); bound checker erd_order_table_chk (pushes only
+       at L4, never two to one way in a round); top test kill
    * - DR5
      - The walker checked queue room without counting visits in flight, so with egress stalled twelve
        cancel records were lost while their entries were marked.
@@ -134,7 +139,9 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
        order again while it kept filling on a killed account.
      - high
      - A reject of a cancel clears cancel requested and, while any kill is set, starts another lap.
-     - order protocol model (make model, variant protocol_cancel_rule_before); unit test order_table (rewalk); top test kill
+     - order protocol model (make model, and make model-variants, whose run
+       protocol_cancel_rule_before must find the fault); unit test order_table (rewalk); top test
+       kill
    * - SR4
      - The short-sell restriction was a static check, but whether a sell is short depends on the
        position, including earlier orders still in the loop.
@@ -301,13 +308,16 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - None. All walker state is reset (eight credits, generation 0, no revisits, empty in-flight
        queue), and the specification already says that init clears the tables and that a record
        partly sent on egress is cut.
-     - top test reset_traffic
+     - top test reset_mid_access (reset in a walk whose gate cancels wait on a stalled egress, then
+       STATUS, the kill registers and WALKER_CANCELS read 0 and orders of the account killed before
+       the reset)
    * - WK8
      - The second STATUS.walking bound names the walk's last gate cancel, which a walk with nothing
        to mark does not have.
      - low
      - That bound applies only when the walk sends a gate cancel.
-     - top test walk_rate; assertion walk_end_bound_a of the walker checker in every top-level test
+     - top test walk_rate; assertion walk_end_bound_a of the bound checker erd_rate_kill_chk in
+       every top-level test
    * - WK9
      - Three killed entries in ways 0 to 2 and visits of their set in adjacent rounds. The second
        visit merged the rows of ways 0 and 1 before the first one marked way 0, so at L0 it saw ways
@@ -331,7 +341,8 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
        lap begins with the set the walker takes next then, and ts + 4V + 20 holds with ts = E.
      - top test walk_write_passed (a WRITE before, during and after the visit of its set, with
        STATUS.walking read against the slot's last cycle + 4V + 20); assertions write_rearm_a,
-       write_lap_a and write_no_kill_a of the walker checker in every top-level test
+       write_lap_a and write_no_kill_a of the bound checker erd_rate_kill_chk in every top-level
+       test
    * - WR2
      - A WRITE took the slot right after a walk's last visits. With the rearm at L5, the walk ended
        and STATUS.walking read 0 for two cycles while the WRITE's entry was still unmarked, and the
