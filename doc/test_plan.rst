@@ -45,7 +45,9 @@ Tests
      - Truncated orders, second beats without ``tlast`` and wrong kinds at every phase, bad types and
        sides, malformed reports, then random traffic with 20% framing errors
    * - framing_one_beat
-     - One-beat records at every phase, alone and followed by a beat that becomes their second beat
+     - One-beat records at every phase, alone and followed in the next cycle by a beat with
+       ``tlast``, which waits while ``s_order_tready`` is low and is then taken as a one-beat record
+       of its own
    * - reset_traffic
      - Three resets in the middle of random traffic, one with audit backpressure, and an access on
        every port in the first cycle out of reset
@@ -132,7 +134,8 @@ Tests
      - Fills of an order with a replace pending, up and down, then the exchange's ack or reject,
        with orders at the limits in the same and the next windows
    * - pipeline_*
-     - The ten traces that the table pipeline model (make model) found against faulty loops, each
+     - The ten traces that the variants of the table pipeline model (make model-variants) found
+       against faulty loops, each
        on one account with a long limit of 3 and a credit limit of 4: duplicates one and two idle
        windows after the first order, a fill four windows after a busy window, a fill and a new
        order of one key in one cycle, ways freed by a fill or a cancel ack, an order rejected beside
@@ -541,6 +544,10 @@ need a signal that no gate net carries, and the bind takes it from inside the un
 free count (``u_ingress``), the audit drop (``u_audit``), the session bucket level and the refill
 inputs (``u_rate_kill.u_token_buckets``) and the account bucket level (``u_exposure``). A rename
 there breaks the coverage build, which is intended.
+
+The walker checker ``erd_kill_walker_formal_chk`` holds one more ``cover property``,
+``walk_checked_c``, which counts the walks that its bound applies to. It is not a point of this
+plan, and ``make coverage`` neither counts nor requires it.
 
 .. list-table:: Cover points
    :header-rows: 1
