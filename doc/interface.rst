@@ -1216,3 +1216,4 @@ Where requests meet
   lap in the cycle in which it takes its report slot, and every visit of that lap sees the written row
   (see Kill).
 - A configuration WRITE during traffic is refused, so it never meets an order.
+- An AXI4-Lite read and a write of the same register: see Configuration registers.

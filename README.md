@@ -226,11 +226,12 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
 - The specification does not say what a fill does to a net position that would pass the 48-bit
   signed range. Only about 2^15 overfills of 2^32 - 1 on one position, or a position row written
   through the table window, reach it, and no test does.
-- doc/interface.rst does not say which value an AXI4-Lite read returns when it meets a write of
-  the same register. In a seed 1 run of register_map_traffic the gate returned the old value of a
-  TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
-  reference model leaves a read of any writable register unchecked for two cycles after a write of
-  it, so such a read is checked against neither value.
+- The reference model leaves a read of any writable register unchecked for two cycles after a
+  write of it, so a read that meets a write is checked against neither value. doc/interface.rst
+  (Configuration registers) now gives the value such a read returns, but neither the model nor a
+  test checks that rule yet. In a seed 1 run of register_map_traffic the gate returned the old
+  value of a TABLE_DATA word for a read accepted in the cycle in which a write of that word was
+  accepted, which is the value the rule gives.
 - The AXI4-Lite ready and response rules at the ports (awready and wready low from their handshake
   to the b handshake, arready low until the read data is taken, a held response unchanged) are
   checked only in register_map_traffic and control_skew. The other tests rely on make formal's
