@@ -135,12 +135,12 @@ Tests
        with orders at the limits in the same and the next windows
    * - pipeline_*
      - The ten traces that the variants of the table pipeline model (make model-variants) found
-       against faulty loops, each
-       on one account with a long limit of 3 and a credit limit of 4: duplicates one and two idle
-       windows after the first order, a fill four windows after a busy window, a fill and a new
-       order of one key in one cycle, ways freed by a fill or a cancel ack, an order rejected beside
-       a full fill, replaces after fills against the long limit and over the credit limit, and a
-       fill after a replace in one round. Each checks its final state against the serial result.
+       against faulty loops, each on one account with a long limit of 3 and a credit limit of 4:
+       duplicates one and two idle windows after the first order, a fill four windows after a busy
+       window, a fill and a new order of one key in one cycle, ways freed by a fill or a cancel
+       ack, an order rejected beside a full fill, replaces after fills against the long limit and
+       over the credit limit, and a fill after a replace in one round. Each checks its final state
+       against the serial result.
    * - max_age_readback
      - REF_MAX_AGE written and read back with walking ones and zeros, random values and strobes, the
        high word alone and across a COMMIT
