@@ -14,7 +14,7 @@ task automatic test_framing_one_beat();
     void'(send_order(beat0, beat1, FRAME_NORMAL, 0, phase));
   end
 
-  // A one-beat record with a beat offered in the next cycle, which is held and taken as a record of its own
+  // A one-beat record followed at once by a beat, which is taken as a record of its own
   for (int phase = 0; phase < PHASES; phase++) begin
     beat0 = make_order_beat0(ORDER_NEW, SIDE_SELL, 8'd2, 16'd2, 16'd2, 64'(720 + phase));
     beat1 = make_order_beat1(good_price(2), good_quantity(2, 1));
