@@ -472,11 +472,11 @@ A verdict carries only the highest-priority failing reason. A lower code has pri
    * - 0x27
      - LONG_LIMIT
      - new, replace (buy)
-     - net + open buy + dQ > long limit
+     - net + open buy + dQ > long limit, or open buy + dQ > 2^48 - 1
    * - 0x28
      - SHORT_LIMIT
      - new, replace (sell)
-     - open sell + dQ - net > short limit
+     - open sell + dQ - net > short limit, or open sell + dQ > 2^48 - 1
    * - 0x29
      - CREDIT_OVERFLOW
      - new, replace
@@ -608,6 +608,27 @@ Positions, credit and rate limits
 The position table is a 4-way set-associative table keyed by (account, instrument) holding the signed
 net position and the open buy and open sell quantities (48 bits each). A new order that finds no
 entry takes a free way, or is rejected with POSITION_SET_FULL.
+
+Net lies between -2^47 and 2^47 - 1, and open buy and open sell between 0 and 2^48 - 1. No event
+wraps them:
+
+- A fill that would take net past its range sets it to 2^47 - 1 or -2^47. Executed notional, leaves
+  and the overfill count take the whole fill as usual. Fills reach these bounds only on very large
+  positions (about 2^15 fills of 2^32 - 1 on one position) or after a row written through the table
+  window.
+- A report whose change would take open buy or open sell below 0 sets it to 0, and one that would
+  take it above 2^48 - 1 sets it to 2^48 - 1.
+- An order that would take open buy or open sell past 2^48 - 1 is rejected (LONG_LIMIT and
+  SHORT_LIMIT in Reject reasons).
+- Every event limits the values it leaves before the next event sees them. An order that follows
+  such a report in the same window starts from the limited values, and its position checks use
+  them.
+
+Without rows written through the table window, open buy and open sell are sums of Q over at most
+65,536 entries and stay below 2^48, so only such rows take them out of range. No flag or counter
+marks a limited value. Where no value was limited, every position equals accepted open quantity plus
+fills minus releases. A limited value differs from that sum by the amount cut off, and later events
+move it on from the limited value.
 
 Account state holds open notional and executed notional (96 bits each) and the account token bucket.
 Credit used is open notional plus executed notional.

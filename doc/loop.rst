@@ -158,6 +158,20 @@ sums are 100 bits wide, so every signed sum of four notionals is exact.
 Position checks add net, the earlier fill, the open side, both quantity changes and the negated
 limit in one sum each: long limit for a buy, short limit and the short-sell restriction for a sell.
 
+Every position sum is 53 bits wide. Its top bits say whether the value left its 48-bit range, and
+the image takes the nearer bound in a select after the sum. An order that follows a report on its
+position must compare against the values that the report left, which can be limited: net at
+2^47 - 1 or -2^47 after a fill, or an open side at 0 after a release (an open side above 2^48 - 1
+fails the compare anyway). We handle that without putting one sum behind another:
+
+* Three small sums give the order's open buy and open sell after the report alone and the order's
+  own change. The sign bits of the first two say whether the report took a side below 0.
+* Nine more compare sums of seven rows run beside the three main ones. They hold net at either bound,
+  or take the order's own change alone for a side left at 0. Cases that the bound decides by itself
+  have no sum.
+* The top bits of the net sum and of the two sides after the report select the result. They are ready before the
+  thirteen-row main compares, so the selection is a mux after them.
+
 Stages
 ------
 

@@ -22,7 +22,7 @@ module erd_position_check
     input logic [POSITION_WIDTH-1:0] long_limit,
     input logic [POSITION_WIDTH-1:0] short_limit,
 
-    // VALUES AFTER, modulo 2^48
+    // VALUES AFTER, limited to their ranges
     output logic signed [POSITION_WIDTH-1:0]                     order_net,
     output logic        [POSITION_WIDTH-1:0]                     order_open_buy,
     output logic        [POSITION_WIDTH-1:0]                     order_open_sell,
@@ -40,6 +40,15 @@ module erd_position_check
   localparam int REJECT = 0;
   localparam int ACCEPT = 1;
   localparam int TERM_ROWS = 2;
+
+  // RANGES
+  localparam logic [POSITION_WIDTH-1:0] NET_MAX = {1'b0, {(POSITION_WIDTH - 1) {1'b1}}};
+  localparam logic [POSITION_WIDTH-1:0] NET_MIN = {1'b1, {(POSITION_WIDTH - 1) {1'b0}}};
+  localparam logic [POSITION_WIDTH-1:0] OPEN_MAX = '1;
+  localparam logic [W-1:0] NET_MIN_WIDE = {{(W - POSITION_WIDTH) {1'b1}}, NET_MIN};
+  localparam logic [W-1:0] NET_MAX_NEGATED = ~W'(NET_MAX) + W'(1);
+  localparam logic [W-1:0] NET_MAX_WIDE = W'(NET_MAX);
+  localparam logic [W-1:0] NET_MIN_NEGATED = W'(1) << (POSITION_WIDTH - 1);
 
   // TERMS
   // A quantity change is after + ~before with one in the constant, on the entry's side only. The
@@ -81,6 +90,38 @@ module erd_position_check
 
   function automatic logic [W-1:0] signed_widen(input logic [POSITION_WIDTH-1:0] value);
     return W'(signed'(value));
+  endfunction
+
+  function automatic term_t with_constant(input term_t term, input logic [W-1:0] constant);
+    term_t result;
+    result = term;
+    result.constant = term.constant + constant;
+    return result;
+  endfunction
+
+  // The top bits of a wide sum say whether it left the range, so each limit is a late select.
+  function automatic logic net_high(input logic [W-1:0] value);
+    return !value[W-1] && value[W-2:POSITION_WIDTH-1] != '0;
+  endfunction
+
+  function automatic logic net_low(input logic [W-1:0] value);
+    return value[W-1] && value[W-2:POSITION_WIDTH-1] != '1;
+  endfunction
+
+  function automatic logic [POSITION_WIDTH-1:0] net_limited(input logic [W-1:0] value);
+    if (net_high(value)) return NET_MAX;
+    if (net_low(value)) return NET_MIN;
+    return value[POSITION_WIDTH-1:0];
+  endfunction
+
+  function automatic logic open_high(input logic [W-1:0] value);
+    return !value[W-1] && value[W-2:POSITION_WIDTH] != '0;
+  endfunction
+
+  function automatic logic [POSITION_WIDTH-1:0] open_limited(input logic [W-1:0] value);
+    if (value[W-1]) return '0;
+    if (open_high(value)) return OPEN_MAX;
+    return value[POSITION_WIDTH-1:0];
   endfunction
 
   // SHARED CHANGES
@@ -129,22 +170,69 @@ module erd_position_check
   );
   assign order_sell_order = quantity_term(order_change, order_before, order_moves, 1'b1);
 
+  // A report first on the position can take open buy or open sell below 0 when a row written
+  // through the table window no longer matches the open orders. The order then starts from 0, so
+  // its own change is also summed alone, from the entry the report left.
+  term_t order_buy_seen;
+  term_t order_sell_seen;
+  term_t order_own;
+
+  assign order_buy_seen = quantity_term(
+      report_change[REJECT], report_change[REJECT].quantity_before, report_into_order, 1'b0
+  );
+  assign order_sell_seen = quantity_term(
+      report_change[REJECT], report_change[REJECT].quantity_before, report_into_order, 1'b1
+  );
+  assign order_own = quantity_term(
+      order_change,
+      same_entry ? report_change[REJECT].quantity_after : order_change.quantity_before,
+      order_moves,
+      order_change.sell
+  );
+
   // SUMS
-  // Values of the three images, then the three compares of the order.
-  localparam int VALUES = 9;
+  // Values of the three images, the order's start after a report and its own change, then the
+  // three compares of the order and their forms for a limited start.
+  localparam int VALUES = 12;
   localparam int CHECKS = 3;
   localparam int CHECK_ROWS = 2 * VALUE_ROWS + 1;
+  localparam int RANGE_CHECKS = 9;
+  localparam int RANGE_ROWS = VALUE_ROWS + 1;
+
+  localparam int BUY_SEEN = 9;
+  localparam int SELL_SEEN = 10;
+  localparam int OWN = 11;
+
+  localparam int LONG_NET_HIGH = 0;
+  localparam int LONG_NET_LOW = 1;
+  localparam int LONG_FLOOR = 2;
+  localparam int LONG_FLOOR_NET_HIGH = 3;
+  localparam int SHORT_NET_HIGH = 4;
+  localparam int SHORT_NET_LOW = 5;
+  localparam int SHORT_FLOOR = 6;
+  localparam int SHORT_FLOOR_NET_LOW = 7;
+  localparam int POSITIVE_FLOOR = 8;
 
   logic [VALUES-1:0][VALUE_ROWS*W-1:0] value_sets;
   logic [VALUES-1:0][W-1:0] value_sums;
   logic [CHECKS-1:0][CHECK_ROWS*W-1:0] check_sets;
   logic [CHECKS-1:0][W-1:0] check_sums;
+  logic [RANGE_CHECKS-1:0][RANGE_ROWS*W-1:0] range_sets;
+  logic [RANGE_CHECKS-1:0][W-1:0] range_sums;
 
   always_comb begin
     logic [VALUE_ROWS*W-1:0] order_net_rows;
     logic [VALUE_ROWS*W-1:0] order_minus_net_rows;
     logic [VALUE_ROWS*W-1:0] order_buy_rows;
     logic [VALUE_ROWS*W-1:0] order_sell_rows;
+    term_t order_buy_net_high;
+    term_t order_buy_net_low;
+    term_t order_sell_net_high;
+    term_t order_sell_net_low;
+    order_buy_net_high = with_constant(order_buy_order, NET_MAX_WIDE);
+    order_buy_net_low = with_constant(order_buy_order, NET_MIN_WIDE);
+    order_sell_net_high = with_constant(order_sell_order, NET_MAX_NEGATED);
+    order_sell_net_low = with_constant(order_sell_order, NET_MIN_NEGATED);
     order_net_rows = value_rows(signed_widen(order_base.net), order_net_term, '0);
     order_minus_net_rows =
         value_rows(~signed_widen(order_base.net), order_net_negated, '{constant: W'(1), rows: '0});
@@ -177,11 +265,44 @@ module erd_position_check
       );
     end
 
+    value_sets[BUY_SEEN] = value_rows(W'(order_base.open_buy), order_buy_seen, '0);
+    value_sets[SELL_SEEN] = value_rows(W'(order_base.open_sell), order_sell_seen, '0);
+    value_sets[OWN] = value_rows('0, order_own, '0);
+
     // net + open buy - long limit - 1 >= 0 is over the long limit, open sell - net - short
     // limit - 1 >= 0 over the short limit, and open sell - net - 1 >= 0 a short sale.
     check_sets[0] = {~W'(long_limit), order_buy_rows, order_net_rows};
     check_sets[1] = {~W'(short_limit), order_minus_net_rows, order_sell_rows};
     check_sets[2] = {~W'(0), order_minus_net_rows, order_sell_rows};
+
+    // The compares again for a start that a report limited: net at 2^47 - 1 or -2^47, or the
+    // order's own change alone where the report left its side at 0.
+    range_sets[LONG_NET_HIGH] = {
+      ~W'(long_limit), value_rows(W'(order_base.open_buy), order_buy_report, order_buy_net_high)
+    };
+    range_sets[LONG_NET_LOW] = {
+      ~W'(long_limit), value_rows(W'(order_base.open_buy), order_buy_report, order_buy_net_low)
+    };
+    range_sets[LONG_FLOOR] = {
+      ~W'(long_limit), value_rows(signed_widen(order_base.net), order_net_term, order_own)
+    };
+    range_sets[LONG_FLOOR_NET_HIGH] = {~W'(long_limit), value_rows(NET_MAX_WIDE, order_own, '0)};
+    range_sets[SHORT_NET_HIGH] = {
+      ~W'(short_limit), value_rows(W'(order_base.open_sell), order_sell_report, order_sell_net_high)
+    };
+    range_sets[SHORT_NET_LOW] = {
+      ~W'(short_limit), value_rows(W'(order_base.open_sell), order_sell_report, order_sell_net_low)
+    };
+    range_sets[SHORT_FLOOR] = {
+      ~W'(short_limit),
+      value_rows(~signed_widen(order_base.net), order_net_negated, with_constant(order_own, W'(1)))
+    };
+    range_sets[SHORT_FLOOR_NET_LOW] = {
+      ~W'(short_limit), value_rows(NET_MIN_NEGATED, order_own, '0)
+    };
+    range_sets[POSITIVE_FLOOR] = {
+      W'(0), value_rows(~signed_widen(order_base.net), order_net_negated, order_own)
+    };
   end
 
   for (genvar value = 0; value < VALUES; value++) begin : g_value
@@ -216,20 +337,73 @@ module erd_position_check
     );
   end
 
-  assign order_net = value_sums[0][POSITION_WIDTH-1:0];
-  assign order_open_buy = value_sums[1][POSITION_WIDTH-1:0];
-  assign order_open_sell = value_sums[2][POSITION_WIDTH-1:0];
+  for (genvar check = 0; check < RANGE_CHECKS; check++) begin : g_range
+    logic [W-1:0] rows[RANGE_ROWS];
+
+    always_comb begin
+      for (int row = 0; row < RANGE_ROWS; row++) rows[row] = range_sets[check][row*W+:W];
+    end
+
+    erd_row_sum #(
+        .ROWS (RANGE_ROWS),
+        .WIDTH(W)
+    ) u_sum (
+        .rows(rows),
+        .sum (range_sums[check])
+    );
+  end
+
+  // RANGE OF THE START
+  logic net_above;
+  logic net_below;
+  logic buy_floor;
+  logic sell_floor;
+  logic buy_above;
+  logic sell_above;
+  logic sell_half;  // open sell with the order at 2^47 or more
+  logic [POSITION_WIDTH-1:0] own_open;
+
+  assign net_above = net_high(value_sums[0]);
+  assign net_below = net_low(value_sums[0]);
+  assign buy_floor = value_sums[BUY_SEEN][W-1];
+  assign sell_floor = value_sums[SELL_SEEN][W-1];
+  assign buy_above = open_high(value_sums[1]);
+  assign sell_above = open_high(value_sums[2]);
+  assign sell_half = net_high(value_sums[2]);
+
+  // IMAGES
+  assign own_open = open_limited(value_sums[OWN]);
+  assign order_net = net_limited(value_sums[0]);
+  assign order_open_buy = buy_floor && !order_change.sell ? own_open : open_limited(value_sums[1]);
+  assign order_open_sell = sell_floor && order_change.sell ? own_open : open_limited(value_sums[2]);
 
   always_comb begin
     for (int outcome = 0; outcome < OUTCOMES; outcome++) begin
-      report_net[outcome] = value_sums[3+3*outcome][POSITION_WIDTH-1:0];
-      report_open_buy[outcome] = value_sums[4+3*outcome][POSITION_WIDTH-1:0];
-      report_open_sell[outcome] = value_sums[5+3*outcome][POSITION_WIDTH-1:0];
+      report_net[outcome] = net_limited(value_sums[3+3*outcome]);
+      report_open_buy[outcome] = open_limited(value_sums[4+3*outcome]);
+      report_open_sell[outcome] = open_limited(value_sums[5+3*outcome]);
     end
   end
 
-  assign long_over      = !check_sums[0][W-1];
-  assign short_over     = !check_sums[1][W-1];
-  assign short_positive = !check_sums[2][W-1];
+  // COMPARES
+  // An open side past 2^48 - 1 fails its compare. The cases without a sum of their own are decided
+  // by the bound alone.
+  logic [RANGE_CHECKS-1:0] range_over;
+
+  always_comb begin
+    for (int check = 0; check < RANGE_CHECKS; check++) range_over[check] = !range_sums[check][W-1];
+  end
+
+  assign long_over = buy_floor
+      ? !net_below && (net_above ? range_over[LONG_FLOOR_NET_HIGH] : range_over[LONG_FLOOR])
+      : buy_above || (net_above ? range_over[LONG_NET_HIGH]
+                                : net_below ? range_over[LONG_NET_LOW] : !check_sums[0][W-1]);
+  assign short_over = sell_floor
+      ? !net_above && (net_below ? range_over[SHORT_FLOOR_NET_LOW] : range_over[SHORT_FLOOR])
+      : sell_above || (net_above ? range_over[SHORT_NET_HIGH]
+                                 : net_below ? range_over[SHORT_NET_LOW] : !check_sums[1][W-1]);
+  assign short_positive = sell_floor
+      ? !net_above && (net_below || range_over[POSITIVE_FLOOR])
+      : net_below || (net_above ? sell_half : !check_sums[2][W-1]);
 
 endmodule
