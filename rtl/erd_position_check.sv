@@ -173,16 +173,8 @@ module erd_position_check
   // A report first on the position can take open buy or open sell below 0 when a row written
   // through the table window no longer matches the open orders. The order then starts from 0, so
   // its own change is also summed alone, from the entry the report left.
-  term_t order_buy_seen;
-  term_t order_sell_seen;
   term_t order_own;
 
-  assign order_buy_seen = quantity_term(
-      report_change[REJECT], report_change[REJECT].quantity_before, report_into_order, 1'b0
-  );
-  assign order_sell_seen = quantity_term(
-      report_change[REJECT], report_change[REJECT].quantity_before, report_into_order, 1'b1
-  );
   assign order_own = quantity_term(
       order_change,
       same_entry ? report_change[REJECT].quantity_after : order_change.quantity_before,
@@ -190,18 +182,48 @@ module erd_position_check
       order_change.sell
   );
 
+  // RANGE OF THE START
+  // A fill or a quantity change is below 2^32, so only the low 32 bits of the start need a carry.
+  // These flags are ready well before the wide sums, and they select among the compares.
+  localparam int LOW = QUANTITY_WIDTH;
+
+  logic report_moves_order;
+  logic [LOW:0] net_low_sum;
+  logic [LOW+1:0] buy_low_sum;
+  logic [LOW+1:0] sell_low_sum;
+  logic net_above;
+  logic net_below;
+  logic buy_floor;
+  logic sell_floor;
+
+  assign report_moves_order = report_into_order && report_change[REJECT].applies;
+  assign net_low_sum = {1'b0, order_base.net[LOW-1:0]} + {1'b0, fill_quantity};
+  assign buy_low_sum = {2'b0, order_base.open_buy[LOW-1:0]}
+      + {2'b0, report_change[REJECT].quantity_after} - {2'b0, report_change[REJECT].quantity_before};
+  assign sell_low_sum = {2'b0, order_base.open_sell[LOW-1:0]}
+      + {2'b0, report_change[REJECT].quantity_after} - {2'b0, report_change[REJECT].quantity_before};
+
+  assign net_above = report_moves_order && fill && !report_change[REJECT].sell
+      && order_base.net[POSITION_WIDTH-1:LOW] == {1'b0, {(POSITION_WIDTH - LOW - 1) {1'b1}}}
+      && net_low_sum[LOW];
+  assign net_below = report_moves_order && fill && report_change[REJECT].sell
+      && order_base.net[POSITION_WIDTH-1:LOW] == {1'b1, {(POSITION_WIDTH - LOW - 1) {1'b0}}}
+      && order_base.net[LOW-1:0] < fill_quantity;
+  assign buy_floor = report_moves_order && !report_change[REJECT].sell
+      && order_base.open_buy[POSITION_WIDTH-1:LOW] == '0 && buy_low_sum[LOW+1];
+  assign sell_floor = report_moves_order && report_change[REJECT].sell
+      && order_base.open_sell[POSITION_WIDTH-1:LOW] == '0 && sell_low_sum[LOW+1];
+
   // SUMS
   // Values of the three images, the order's start after a report and its own change, then the
   // three compares of the order and their forms for a limited start.
-  localparam int VALUES = 12;
+  localparam int VALUES = 10;
   localparam int CHECKS = 3;
   localparam int CHECK_ROWS = 2 * VALUE_ROWS + 1;
   localparam int RANGE_CHECKS = 9;
   localparam int RANGE_ROWS = VALUE_ROWS + 1;
 
-  localparam int BUY_SEEN = 9;
-  localparam int SELL_SEEN = 10;
-  localparam int OWN = 11;
+  localparam int OWN = 9;
 
   localparam int LONG_NET_HIGH = 0;
   localparam int LONG_NET_LOW = 1;
@@ -265,8 +287,6 @@ module erd_position_check
       );
     end
 
-    value_sets[BUY_SEEN] = value_rows(W'(order_base.open_buy), order_buy_seen, '0);
-    value_sets[SELL_SEEN] = value_rows(W'(order_base.open_sell), order_sell_seen, '0);
     value_sets[OWN] = value_rows('0, order_own, '0);
 
     // net + open buy - long limit - 1 >= 0 is over the long limit, open sell - net - short
@@ -353,27 +373,19 @@ module erd_position_check
     );
   end
 
-  // RANGE OF THE START
-  logic net_above;
-  logic net_below;
-  logic buy_floor;
-  logic sell_floor;
+  // RANGE OF THE ORDER'S VALUES
   logic buy_above;
   logic sell_above;
   logic sell_half;  // open sell with the order at 2^47 or more
   logic [POSITION_WIDTH-1:0] own_open;
 
-  assign net_above = net_high(value_sums[0]);
-  assign net_below = net_low(value_sums[0]);
-  assign buy_floor = value_sums[BUY_SEEN][W-1];
-  assign sell_floor = value_sums[SELL_SEEN][W-1];
   assign buy_above = open_high(value_sums[1]);
   assign sell_above = open_high(value_sums[2]);
   assign sell_half = net_high(value_sums[2]);
 
   // IMAGES
   assign own_open = open_limited(value_sums[OWN]);
-  assign order_net = net_limited(value_sums[0]);
+  assign order_net = net_above ? NET_MAX : net_below ? NET_MIN : value_sums[0][POSITION_WIDTH-1:0];
   assign order_open_buy = buy_floor && !order_change.sell ? own_open : open_limited(value_sums[1]);
   assign order_open_sell = sell_floor && order_change.sell ? own_open : open_limited(value_sums[2]);
 
@@ -394,16 +406,28 @@ module erd_position_check
     for (int check = 0; check < RANGE_CHECKS; check++) range_over[check] = !range_sums[check][W-1];
   end
 
-  assign long_over = buy_floor
-      ? !net_below && (net_above ? range_over[LONG_FLOOR_NET_HIGH] : range_over[LONG_FLOOR])
-      : buy_above || (net_above ? range_over[LONG_NET_HIGH]
-                                : net_below ? range_over[LONG_NET_LOW] : !check_sums[0][W-1]);
-  assign short_over = sell_floor
-      ? !net_above && (net_below ? range_over[SHORT_FLOOR_NET_LOW] : range_over[SHORT_FLOOR])
-      : sell_above || (net_above ? range_over[SHORT_NET_HIGH]
-                                 : net_below ? range_over[SHORT_NET_LOW] : !check_sums[1][W-1]);
-  assign short_positive = sell_floor
-      ? !net_above && (net_below || range_over[POSITIVE_FLOOR])
-      : net_below || (net_above ? sell_half : !check_sums[2][W-1]);
+  // The main compares come last, behind one gate.
+  logic long_main;
+  logic short_main;
+
+  assign long_main = !buy_floor && !buy_above && !net_above && !net_below;
+  assign short_main = !sell_floor && !sell_above && !net_above && !net_below;
+
+  assign long_over = (long_main && !check_sums[0][W-1])
+      || (buy_floor && net_above && range_over[LONG_FLOOR_NET_HIGH])
+      || (buy_floor && !net_above && !net_below && range_over[LONG_FLOOR])
+      || (!buy_floor && buy_above)
+      || (!buy_floor && net_above && range_over[LONG_NET_HIGH])
+      || (!buy_floor && net_below && range_over[LONG_NET_LOW]);
+  assign short_over = (short_main && !check_sums[1][W-1])
+      || (sell_floor && net_below && range_over[SHORT_FLOOR_NET_LOW])
+      || (sell_floor && !net_above && !net_below && range_over[SHORT_FLOOR])
+      || (!sell_floor && sell_above)
+      || (!sell_floor && net_above && range_over[SHORT_NET_HIGH])
+      || (!sell_floor && net_below && range_over[SHORT_NET_LOW]);
+  assign short_positive = (!sell_floor && !net_above && !net_below && !check_sums[2][W-1])
+      || (sell_floor && !net_above && !net_below && range_over[POSITIVE_FLOOR])
+      || net_below
+      || (!sell_floor && net_above && sell_half);
 
 endmodule
