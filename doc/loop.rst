@@ -164,13 +164,13 @@ position must compare against the values that the report left, which can be limi
 2^47 - 1 or -2^47 after a fill, or an open side at 0 after a release (an open side above 2^48 - 1
 fails the compare anyway). We handle that without putting one sum behind another:
 
-* Three small sums give the order's open buy and open sell after the report alone and the order's
-  own change. The sign bits of the first two say whether the report took a side below 0.
+* A fill or a quantity change is below 2^32, so whether the report took net past a bound or a side
+  below 0 follows from a 32-bit carry and the high bits of the stored value. These flags need no
+  wide sum.
 * Nine more compare sums of seven rows run beside the three main ones. They hold net at either bound,
-  or take the order's own change alone for a side left at 0. Cases that the bound decides by itself
-  have no sum.
-* The top bits of the net sum and of the two sides after the report select the result. They are ready before the
-  thirteen-row main compares, so the selection is a mux after them.
+  or take the order's own change alone (a small sum of its own) for a side left at 0. Cases that the
+  bound decides by itself have no sum.
+* The flags select the result, and the main compares come last, behind one gate.
 
 Stages
 ------
@@ -356,3 +356,45 @@ every register-to-register path in one cycle.
      - 407 ps
      - round flags, through an open notional sum, to its L2 register
      - 21,983 (11,328 of them the position ways, kept in flops at this size)
+
+We measured the cost of the range logic with ``make -C syn unit-timing-erd_exposure`` on commit
+4213e11 against the same run on e21a7b6, the commit before the change. The worst slack of the unit
+went from +534.6 ps (at ``report_open_low_q``) to +472.0 ps (at ``order_net_q``), and the quick
+synthesis grew from 171,476 to 176,987 cells. ABC maps for the 2,353 ps target, so these margins are
+those of a mapping that only had to meet it. ``make -C syn unit-timing-erd_position_check`` reports
+no path, because the module has no flops and the target leaves its ports unconstrained. Its quick
+synthesis grew from 10,784 to 16,527 cells.
+
+.. list-table:: L2 position registers, ``make -C syn unit-timing-erd_exposure``, slack in ps
+   :header-rows: 1
+
+   * - Register
+     - e21a7b6
+     - 4213e11
+   * - ``order_net_q``
+     - 570.2
+     - 472.0
+   * - ``order_open_buy_q``
+     - 639.0
+     - 491.7
+   * - ``order_open_sell_q``
+     - 559.8
+     - 493.2
+   * - ``report_net_q``
+     - 809.0
+     - 597.3
+   * - ``report_open_buy_q``
+     - 577.0
+     - 579.4
+   * - ``report_open_sell_q``
+     - 593.1
+     - 515.2
+   * - ``long_over_q``
+     - 692.9
+     - 508.0
+   * - ``short_over_q``
+     - 686.8
+     - 535.5
+   * - ``short_positive_q``
+     - 708.5
+     - 494.0

@@ -10,6 +10,7 @@ dv/checkers/erd_fwd_history_formal_chk.sv
 dv/checkers/erd_kill_walker_formal_chk.sv
 dv/checkers/erd_ingress_chk.sv
 dv/checkers/erd_order_table_chk.sv
+dv/checkers/erd_position_range_chk.sv
 dv/checkers/erd_rate_kill_chk.sv
 dv/checkers/erd_ref_price_chk.sv
 dv/checkers/erd_ref_tables_chk.sv
@@ -29,4 +30,5 @@ dv/checkers/erd_bind_ingress.sv
 dv/checkers/erd_bind_kill.sv
 dv/checkers/erd_bind_order.sv
 dv/checkers/erd_bind_phase.sv
+dv/checkers/erd_bind_position.sv
 dv/checkers/erd_bind_wrappers.sv

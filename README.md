@@ -48,6 +48,9 @@ The interface, record formats, reject reasons and register map are specified in
   orders with live and requested terms, positions, credit with 96-bit notional and the in-loop fill
   release product, session and account token buckets. Four-entry write histories per state table
   give store-to-load forwarding.
+- Position values that never wrap: a fill leaves net at 2^47 - 1 or -2^47, a report leaves open buy
+  and open sell at 0 or 2^48 - 1, and an order that would take an open side past 2^48 - 1 is
+  rejected.
 - Every table behind one RAM wrapper that registers its request and copies it per block of four
   macros, and every unit decoding its own copy of the window phase.
 - Register accesses to state tables in idle report slots, ahead of walker visits, refused when
@@ -223,9 +226,10 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   differs from the side of the entry it names. The static checks are made before the entry is read,
   and the reference model takes the side field. No test depends on the choice, and lifecycle_limits
   and lifecycle_keys keep such replaces inside both collars.
-- The specification does not say what a fill does to a net position that would pass the 48-bit
-  signed range. Only about 2^15 overfills of 2^32 - 1 on one position, or a position row written
-  through the table window, reach it, and no test does.
+- The reference model does not yet apply the range rule of doc/interface.rst (Positions, credit
+  and rate limits). It wraps net, open buy and open sell where the gate limits them, and it does not
+  reject an order that would take open buy or open sell past 2^48 - 1. A test that reaches a limited
+  value would therefore fail on the model, not on the gate.
 - doc/interface.rst does not say which value an AXI4-Lite read returns when it meets a write of
   the same register. In a seed 1 run of register_map_traffic the gate returned the old value of a
   TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
