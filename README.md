@@ -227,9 +227,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   and the reference model takes the side field. No test depends on the choice, and lifecycle_limits
   and lifecycle_keys keep such replaces inside both collars.
 - The reference model does not yet apply the range rule of doc/interface.rst (Positions, credit
-  and rate limits). It wraps net, open buy and open sell where the gate limits them, and it does not
-  reject an order that would take open buy or open sell past 2^48 - 1. A test that reaches a limited
-  value would therefore fail on the model, not on the gate.
+  and rate limits). It does not limit net, open buy and open sell where the gate does, and it does
+  not reject an order that would take open buy or open sell past 2^48 - 1, so a test that reaches a
+  limited value would fail against the model.
 - doc/interface.rst does not say which value an AXI4-Lite read returns when it meets a write of
   the same register. In a seed 1 run of register_map_traffic the gate returned the old value of a
   TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
