@@ -19,6 +19,8 @@ dv/models/fakeram7_2048x39.sv
 dv/checkers/erd_sram_sp_chk.sv
 dv/checkers/erd_exposure_chk.sv
 dv/checkers/erd_bind_exposure.sv
+dv/checkers/erd_position_range_chk.sv
+dv/checkers/erd_bind_position.sv
 dv/unit/erd_exposure_model_pkg.sv
 dv/unit/erd_exposure_model_stim_pkg.sv
 dv/unit/erd_exposure_tb.sv
