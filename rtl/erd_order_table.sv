@@ -51,11 +51,11 @@ module erd_order_table
     output release_t     otable_expo_release_l2,
 
     // WALKER
-    output logic         otable_kill_visit_valid_l5,
-    output logic         otable_kill_visit_mark_l5,
-    output order_entry_t otable_kill_visit_entry_l5,
-    output logic [VISIT_LEFT_WIDTH-1:0] otable_kill_visit_left_l5,
-    output logic         otable_kill_rewalk_l5,
+    output logic                                otable_kill_visit_valid_l5,
+    output logic                                otable_kill_visit_mark_l5,
+    output order_entry_t                        otable_kill_visit_entry_l5,
+    output logic         [VISIT_LEFT_WIDTH-1:0] otable_kill_visit_left_l5,
+    output logic                                otable_kill_rewalk_l5,
 
     // AUDIT
     output logic otable_audit_report_hit_l5,
@@ -372,7 +372,7 @@ module erd_order_table
   // The walker flips its generation at the end of phase 1, and the first register that takes a
   // visit's effect loads at the end of phase 2 (the order flags), so the compare is in time. A
   // dropped visit goes to the round as an idle report lane.
-  logic visit_dropped;
+  logic  visit_dropped;
   lane_t report_round_w4;
 
   assign visit_dropped = ingress_all_report_w4.kind == EVENT_VISIT
