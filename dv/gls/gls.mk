@@ -32,6 +32,11 @@ GLS_PARTS ?= reset sim
 # open-order set, and every read-back of the state tables reads the added position and account rows.
 # A test that the list leaves out is taken to do one init and nothing else. The sizes are read from
 # the package.
+# The counts are read from the tests. A lap over sets that each hold k >= 2 markable entries counts
+# as k + 4 walks, and a lap at a report load that leaves one window in n with an idle slot counts as
+# n walks, because the walker launches one visit per idle slot. Putting one order or report in every
+# open-order set counts as one walk, since the stream takes one window per set. A sweep that also
+# reads every open-order row counts as the read-backs whose cycles cover it.
 pkg_value = $(shell awk -v block=$(1) -v name=$(2) '/^`(ifdef|elsif)/ {current = $$2; next} \
 	/^`else/ {current = "FULL"; next} /^`endif/ {current = ""; next} \
 	current == block && $$4 == name {sub(";", "", $$6); print $$6; exit}' rtl/erd_pkg.sv)

@@ -170,13 +170,17 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   check, which keeps the library in Icarus.
 - The watchdog bound of a make gls run is its row in dv/tests/test_list plus the cycles that the
   4,096-entry tables add to the inits, walks and read-backs that dv/gls/test_scale lists for the
-  test. Only walk_rate, kill_during_init, reset_traffic and random_mix are listed, and the first
-  three passed with their new bounds on the RTL of commit 91db935 at that size, and walk_rate also
-  on its netlist. The other tests
-  that wait for a walk or sweep a whole table get one init only and can still be stopped by the
-  watchdog at that size. The read-back of random_mix is counted from the register timing and the
-  interface bound for a state-table command rather than measured, and random_mix has not run to
-  its end at that size with the new bound, on the RTL or on a netlist.
+  test. Every test that waits for an init, a walk or a sweep of a whole table is listed. Of these,
+  walk_rate, kill_during_init and reset_traffic passed with their bounds on the RTL of commit
+  91db935 at that size, and walk_rate also on its netlist. The counts of the other tests were read
+  from the tests (dv/gls/gls.mk says how laps under load, sets with several entries and sweeps of
+  the open-order table are counted) and have not been run at that size, on the RTL or on a netlist.
+  The read-backs are counted from the register timing and the interface bound for a state-table
+  command rather than measured.
+- Some tests give a walk a fixed number of cycles rather than waiting for STATUS.walking to fall.
+  In kill, for example, drain(400) separates the kill of account 5 from the exchange reject of one
+  of its gate cancels. At 4,096 entries a walk takes 1,024 windows or more, so such a test can fail
+  there whatever its watchdog bound. This comes from reading the tests and has not been run.
 - The CPU time of .ci/run was 266 CPU-minutes in the rehearsal of commit 60ec082, against 176 for
   commit c688aef, with 20 more top-level runs and four more mutant rows. Both runs shared the
   machine with layouts, and this one with more builds, so part of the rise may be contention. A run
