@@ -111,7 +111,7 @@ bind erd_order_table erd_table_keys_formal_chk #(
 );
 
 bind erd_exposure erd_table_keys_formal_chk #(
-    .DEPTH    (POSITION_SETS),
+    .DEPTH    (erd_pkg::POSITION_SETS),
     .WIDTH    (POSITION_ENTRY_WIDTH),
     .POSITIONS(1'b1)
 ) u_erd_position_keys_formal_chk (

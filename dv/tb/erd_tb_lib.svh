@@ -105,6 +105,22 @@ task automatic wait_status_clear(int unsigned status_bit, int unsigned limit = 2
   tb_error($sformatf("STATUS bit %0d stuck at 1", status_bit));
 endtask
 
+// KILL WRITE TIMING
+int unsigned kill_write_latency;
+
+// Cycles from the first cycle with awvalid and wvalid to the acceptance of an idle write
+task automatic kill_measure_write_latency();
+  logic [1:0] resp;
+  longint unsigned accepted;
+  longint unsigned first;
+  @(posedge clk);
+  first = cycle + 1;
+  u_axil.write(REG_KILL_ACCOUNT_INDEX, 32'd0, resp, accepted);
+  kill_write_latency = int'(accepted - first);
+  tb_note($sformatf(
+          "AXI4-Lite write accepted %0d cycles after its first valid cycle", kill_write_latency));
+endtask
+
 // A commit takes effect at the next window boundary; the extra cycles cover the response path.
 task automatic commit(output logic [1:0] resp);
   reg_write_resp(REG_COMMIT, 32'd1, resp);

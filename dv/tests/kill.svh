@@ -1,18 +1,4 @@
-int unsigned kill_write_latency;
 logic [63:0] kill_next_id = 64'd5000;
-
-// Cycles from the first cycle with awvalid and wvalid to the acceptance of an idle write
-task automatic kill_measure_write_latency();
-  logic [1:0] resp;
-  longint unsigned accepted;
-  longint unsigned first;
-  @(posedge clk);
-  first = cycle + 1;
-  u_axil.write(REG_KILL_ACCOUNT_INDEX, 32'd0, resp, accepted);
-  kill_write_latency = int'(accepted - first);
-  tb_note($sformatf(
-          "AXI4-Lite write accepted %0d cycles after its first valid cycle", kill_write_latency));
-endtask
 
 // One kill write, and one order whose first beat is `offset` cycles after the write is accepted.
 task automatic kill_write_case(logic [REG_ADDR_WIDTH-1:0] addr, logic [31:0] data,
