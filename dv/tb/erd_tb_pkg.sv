@@ -206,7 +206,9 @@ package erd_tb_pkg;
     return row;
   endfunction
 
-  function automatic logic signed [PRICE_WIDTH-1:0] abs_price(logic signed [PRICE_WIDTH-1:0] price);
+  // The result is unsigned because the magnitude of the most negative price (-2^39) does not fit
+  // a signed price.
+  function automatic logic [PRICE_WIDTH-1:0] abs_price(logic signed [PRICE_WIDTH-1:0] price);
     return price < 0 ? -price : price;
   endfunction
 
