@@ -367,60 +367,22 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[45] = '{
-      "short_sell",
-      "state_read_traffic",
-      "access_bound",
-      "walker_stall",
-      "walker_order",
-      "replace_down",
-      "smoke",
-      "latency_random",
-      "full_rate",
-      "skid_backpressure",
-      "framing",
-      "framing_one_beat",
-      "reset_traffic",
-      "static_checks",
-      "kill",
-      "reports",
-      "exposure",
-      "buckets",
-      "commit",
-      "audit_stall",
-      "random_full",
-      "axil_strobes",
-      "max_age_readback",
-      "ref_read_traffic",
-      "staged_rows",
-      "random_mix",
-      "walk_access",
-      "walk_kill_stall",
-      "kill_during_init",
-      "walk_write_remark",
-      "walk_rate",
-      "walk_client_cancel",
-      "walk_dropped_visit",
-      "walk_write_passed",
-      "refused_write_commit",
-      "walk_clear_rekill",
-      "walk_write_settle",
-      "audit_clamp",
-      "bucket_disabled",
-      "register_map_traffic",
-      "reset_mid_access",
-      "control_skew",
-      "bucket_reasons",
-      "audit_fifo_depth",
-      "session_interleave"
-  };
-
   // TEST SELECTION
   // Each test has its own process, so the simulator compiles every test as a function of its own.
+  // The name check and the test processes are both made from the list in test_names.svh.
   function automatic bit selected(string name);
     string requested;
     if (!$value$plusargs("TEST=%s", requested)) requested = "smoke";
     return requested == name;
+  endfunction
+
+  string test_names[$];
+
+  function automatic void register_tests();
+    test_names.delete();
+    `define ERD_TEST(name) test_names.push_back(`"name`");
+    `include "test_names.svh"
+    `undef ERD_TEST
   endfunction
 
   initial begin
@@ -429,6 +391,9 @@ module erd_tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("VERBOSE");
     tb_note($sformatf("running test %s", test_name));
+    register_tests();
+    if (test_names.unique().size() != test_names.size())
+      tb_error("a test name appears twice in test_names.svh");
     known = 1'b0;
     foreach (test_names[index]) if (test_names[index] == test_name) known = 1'b1;
     if (round_test_known(test_name)) known = 1'b1;
@@ -440,206 +405,20 @@ module erd_tb_top;
     end
   end
 
-  initial
-    if (selected("smoke")) begin
-      #0;
-      test_smoke();
-      finish_test();
+  `define ERD_TEST(name) \
+  initial \
+    if (selected(`"name`")) begin \
+      #0; \
+      test_``name(); \
+      finish_test(); \
     end
-
-  initial
-    if (selected("latency_random")) begin
-      #0;
-      test_latency_random();
-      finish_test();
-    end
-
-  initial
-    if (selected("full_rate")) begin
-      #0;
-      test_full_rate();
-      finish_test();
-    end
-
-  initial
-    if (selected("skid_backpressure")) begin
-      #0;
-      test_skid_backpressure();
-      finish_test();
-    end
-
-  initial
-    if (selected("framing")) begin
-      #0;
-      test_framing();
-      finish_test();
-    end
-
-  initial
-    if (selected("framing_one_beat")) begin
-      #0;
-      test_framing_one_beat();
-      finish_test();
-    end
-
-  initial
-    if (selected("reset_traffic")) begin
-      #0;
-      test_reset_traffic();
-      finish_test();
-    end
-
-  initial
-    if (selected("static_checks")) begin
-      #0;
-      test_static_checks();
-      finish_test();
-    end
-
-  initial
-    if (selected("kill")) begin
-      #0;
-      test_kill();
-      finish_test();
-    end
-
-  initial
-    if (selected("reports")) begin
-      #0;
-      test_reports();
-      finish_test();
-    end
-
-  initial
-    if (selected("replace_down")) begin
-      #0;
-      test_replace_down();
-      finish_test();
-    end
-
-  initial
-    if (selected("short_sell")) begin
-      #0;
-      test_short_sell();
-      finish_test();
-    end
-
-  initial
-    if (selected("state_read_traffic")) begin
-      #0;
-      test_state_read_traffic();
-      finish_test();
-    end
-
-  initial
-    if (selected("access_bound")) begin
-      #0;
-      test_access_bound();
-      finish_test();
-    end
-
-  initial
-    if (selected("walker_stall")) begin
-      #0;
-      test_walker_stall();
-      finish_test();
-    end
-
-  initial
-    if (selected("walker_order")) begin
-      #0;
-      test_walker_order();
-      finish_test();
-    end
-
-  initial
-    if (selected("exposure")) begin
-      #0;
-      test_exposure();
-      finish_test();
-    end
-
-  initial
-    if (selected("buckets")) begin
-      #0;
-      test_buckets();
-      finish_test();
-    end
-
-  initial
-    if (selected("commit")) begin
-      #0;
-      test_commit();
-      finish_test();
-    end
-
-  initial
-    if (selected("audit_stall")) begin
-      #0;
-      test_audit_stall();
-      finish_test();
-    end
-
-  initial
-    if (selected("random_full")) begin
-      #0;
-      test_random_full();
-      finish_test();
-    end
-
-  initial
-    if (selected("axil_strobes")) begin
-      #0;
-      test_axil_strobes();
-      finish_test();
-    end
+  `include "test_names.svh"
+  `undef ERD_TEST
 
   initial
     if (round_test_selected()) begin
       #0;
       run_round_test();
-      finish_test();
-    end
-
-  initial
-    if (selected("max_age_readback")) begin
-      #0;
-      test_max_age_readback();
-      finish_test();
-    end
-
-  initial
-    if (selected("ref_read_traffic")) begin
-      #0;
-      test_ref_read_traffic();
-      finish_test();
-    end
-
-  initial
-    if (selected("staged_rows")) begin
-      #0;
-      test_staged_rows();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_access")) begin
-      #0;
-      test_walk_access();
-      finish_test();
-    end
-
-  initial
-    if (selected("random_mix")) begin
-      #0;
-      test_random_mix();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_kill_stall")) begin
-      #0;
-      test_walk_kill_stall();
       finish_test();
     end
 
@@ -651,128 +430,9 @@ module erd_tb_top;
     end
 
   initial
-    if (selected("kill_during_init")) begin
-      #0;
-      test_kill_during_init();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_write_remark")) begin
-      #0;
-      test_walk_write_remark();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_rate")) begin
-      #0;
-      test_walk_rate();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_client_cancel")) begin
-      #0;
-      test_walk_client_cancel();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_dropped_visit")) begin
-      #0;
-      test_walk_dropped_visit();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_write_passed")) begin
-      #0;
-      test_walk_write_passed();
-      finish_test();
-    end
-
-  initial
-    if (selected("refused_write_commit")) begin
-      #0;
-      test_refused_write_commit();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_clear_rekill")) begin
-      #0;
-      test_walk_clear_rekill();
-      finish_test();
-    end
-
-  initial
-    if (selected("walk_write_settle")) begin
-      #0;
-      test_walk_write_settle();
-      finish_test();
-    end
-
-  initial
-    if (selected("audit_clamp")) begin
-      #0;
-      test_audit_clamp();
-      finish_test();
-    end
-
-  initial
-    if (selected("bucket_disabled")) begin
-      #0;
-      test_bucket_disabled();
-      finish_test();
-    end
-
-  initial
     if (lifecycle_test_selected()) begin
       #0;
       run_lifecycle_test();
-      finish_test();
-    end
-
-  initial
-    if (selected("bucket_reasons")) begin
-      #0;
-      test_bucket_reasons();
-      finish_test();
-    end
-
-  initial
-    if (selected("register_map_traffic")) begin
-      #0;
-      test_register_map_traffic();
-      finish_test();
-    end
-
-  initial
-    if (selected("audit_fifo_depth")) begin
-      #0;
-      test_audit_fifo_depth();
-      finish_test();
-    end
-
-  initial
-    if (selected("reset_mid_access")) begin
-      #0;
-      test_reset_mid_access();
-      finish_test();
-    end
-
-  initial
-    if (selected("control_skew")) begin
-      #0;
-      test_control_skew();
-      finish_test();
-    end
-
-  initial
-    if (selected("session_interleave")) begin
-      #0;
-      test_session_interleave();
       finish_test();
     end
 

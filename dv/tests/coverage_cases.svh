@@ -1,5 +1,5 @@
 // COVERAGE CASE SELECTION
-localparam string COVERAGE_TESTS[6] = '{
+string COVERAGE_TESTS[$] = '{
     "register_readback",
     "reference_ignored",
     "reference_forward",

@@ -1,4 +1,4 @@
-localparam string LIFECYCLE_TESTS[4] = '{
+string LIFECYCLE_TESTS[$] = '{
     "lifecycle_limits", "lifecycle_notional", "lifecycle_reports", "lifecycle_keys"
 };
 

@@ -1,5 +1,5 @@
 // ROUND TEST SELECTION
-localparam string ROUND_TESTS[17] = '{
+string ROUND_TESTS[$] = '{
     "back_to_back",
     "fill_replace_adjacent",
     "round_follow",
