@@ -180,7 +180,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
 - Some tests give a walk a fixed number of cycles rather than waiting for STATUS.walking to fall.
   In kill, for example, drain(400) separates the kill of account 5 from the exchange reject of one
   of its gate cancels. At 4,096 entries a walk takes 1,024 windows or more, so such a test can fail
-  there whatever its watchdog bound. This comes from reading the tests and has not been run.
+  there whatever its watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use,
+  and its traffic (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill
+  2,048 at that size. This comes from reading the tests and has not been run.
 - The CPU time of .ci/run was 266 CPU-minutes in the rehearsal of commit 60ec082, against 176 for
   commit c688aef, with 20 more top-level runs and four more mutant rows. Both runs shared the
   machine with layouts, and this one with more builds, so part of the rise may be contention. A run
