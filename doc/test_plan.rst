@@ -225,6 +225,15 @@ Tests
      - A kill cleared in mid-walk and set again, once with the walker held before the entry by a
        report in every window and once with the entry's gate cancel held in the stalled skid buffer
        at the clear, each with exactly one gate cancel for the entry
+   * - walk_rekill_doubt
+     - An entry of a killed account written back with both cancel flags clear while the model cannot
+       yet tell whether a visit before the WRITE's slot marked it. In four rounds the kill is
+       cleared and set again before that is known, with the walker held from the kill and with
+       the walk's first visit marking the entry before the slot, a READ is accepted within a window
+       of the WRITE's response, and the kill is cleared while the lap's gate cancel of the entry
+       waits in the stalled skid buffer. The entry must get one, two, one and one gate cancels, the
+       model must allow and require exactly that many, with at least one required right after the
+       new kill, and it must leave no WRITE undecided
    * - audit_clamp
      - Position rows written through the table window with a worst case at 2^47 - 1 and -2^47, then
        orders, a fill and a cancel ack whose figures pass 2^47 - 1, each record checked by hand
@@ -442,7 +451,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        whose kill bits cover the entry's scope
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
        walk_rate, walk_client_cancel, walk_dropped_visit, walk_write_passed, walk_write_settle,
-       walk_clear_rekill, random_mix, random_full
+       walk_clear_rekill, walk_rekill_doubt, random_mix, random_full
      - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
        cover_walker_visit_dropped, cover_walker_dropped_visit_busy_set, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,

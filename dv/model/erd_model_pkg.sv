@@ -98,6 +98,7 @@ package erd_model_pkg;
     longint unsigned slot_cycle;  // last cycle of the WRITE's window
     bit cancel_known;
     bit [SEQUENCE_WIDTH-1:0] cancel_sequence;
+    bit rekilled;  // a new kill met the entry's open mark
   } write_doubt_t;
 
   // INTERNAL RECORDS
@@ -681,6 +682,15 @@ package erd_model_pkg;
       return st.mark_uncertain.exists(index);
     endfunction
 
+    // Gate cancels of this key that the model allows and requires in all, counted from reset.
+    function void cancel_bounds(bit [7:0] session, bit [63:0] client_order_id,
+                                output int unsigned allowed, output int unsigned required);
+      cancel_key_t key = {session[SESSION_INDEX_WIDTH-1:0], client_order_id};
+      scan_now();
+      allowed  = cancel_set.exists(key) ? cancel_set[key].allowed : 0;
+      required = cancel_set.exists(key) ? cancel_set[key].required : 0;
+    endfunction
+
     // Audit records must wait while this is 1, because later events may still be derived again.
     function bit outcome_open();
       return branches.size() != 0;
@@ -775,10 +785,11 @@ package erd_model_pkg;
             slot_cycle + VISIT_KILL_READ,
             slot_cycle + VISIT_KILL_WRITTEN
         );
+      // The record can come before the WRITE that waits on this cancel, so every slot is kept
+      // until the cancel has been seen on egress.
+      visit_of_cancel[sequence_number] = slot_cycle;
       if (write_doubts.size() != 0) begin
-        string settled;
-        visit_of_cancel[sequence_number] = slot_cycle;
-        settled = settle_write_doubts();
+        string settled = settle_write_doubts();
         if (complaint == "") complaint = settled;
       end
       return complaint == "";
@@ -867,12 +878,17 @@ package erd_model_pkg;
     // window k, walk or not, and the response comes by the cycle after window k + 5. SLVERR comes
     // in the cycle after the 16th window, and only when none of the 16 was idle.
     function bit state_access_check(longint unsigned cycle, output string complaint);
+      complaint = "";
+      if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
+      return judge_access(cycle, complaint);
+    endfunction
+
+    protected function bit judge_access(longint unsigned cycle, output string complaint);
       longint unsigned first = config_cycle(access_accepted);
       longint unsigned refusal = first + WINDOW_CYCLES * ACCESS_WAIT_WINDOWS;
       longint unsigned taken = 0;
       int idle_window = -1;
       complaint = "";
-      if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
       access_answered = 1'b0;
       for (int window = 0; window < int'(ACCESS_WAIT_WINDOWS); window++) begin
         longint unsigned start = first + WINDOW_CYCLES * longint'(window);
@@ -2294,11 +2310,8 @@ package erd_model_pkg;
             mark_entry(index);
           end
         end else if (st.mark_uncertain.exists(index) && !write_pending(index)) begin
-          // With a WRITE still waiting on its first cancel, that cancel may be the open mark's
-          // or one before the WRITE, so anything from none to two more is allowed.
           if (cancel_set.exists(key) && write_doubted(key)) begin
-            cancel_set[key].allowed  = st.mark_uncertain[index] + 2;
-            cancel_set[key].required = st.mark_uncertain[index];
+            rekill_doubted(index, key);
           end else if (cancel_set.exists(key)) begin
             cancel_set[key].allowed  = st.mark_uncertain[index] + 1;
             cancel_set[key].required = st.mark_uncertain[index] + 1;
@@ -2431,12 +2444,34 @@ package erd_model_pkg;
       doubt.slot_cycle = 0;
       doubt.cancel_known = 1'b0;
       doubt.cancel_sequence = '0;
+      doubt.rekilled = 1'b0;
       write_doubts.push_back(doubt);
+    endfunction
+
+    // A new kill meets the open mark of an entry whose WRITE still waits on its first cancel. The
+    // row the WRITE left is marked exactly once, by the lap of the WRITE before the clear or by the
+    // lap of the new kill, and a visit before the WRITE's slot adds one cancel more. The doubt then
+    // settles that cancel like any other.
+    protected function void rekill_doubted(int unsigned index, cancel_key_t key);
+      int position = -1;
+      int unsigned seen = st.mark_uncertain[index];
+      foreach (write_doubts[i]) if (write_doubts[i].key == key) position = i;
+      cancel_set[key].allowed = write_doubts[position].base + 2;
+      cancel_set[key].required = seen > write_doubts[position].base + 1 ?
+          seen : write_doubts[position].base + 1;
+      write_doubts[position].rekilled = 1'b1;
     endfunction
 
     protected function bit write_doubted(cancel_key_t key);
       foreach (write_doubts[i]) if (write_doubts[i].key == key) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // Whether `number` comes before `next` in sequence order, modulo 2^32.
+    protected function bit sequence_behind(bit [SEQUENCE_WIDTH-1:0] number,
+                                           bit [SEQUENCE_WIDTH-1:0] next);
+      bit [SEQUENCE_WIDTH-1:0] distance = number - next;
+      return distance[SEQUENCE_WIDTH-1];
     endfunction
 
     // Decides every WRITE whose slot and first cancel's visit are both known.
@@ -2457,23 +2492,49 @@ package erd_model_pkg;
         else decide_write(doubt, visit < doubt.slot_cycle);
         write_doubts.delete(i);
       end
-      if (write_doubts.size() == 0) visit_of_cancel.delete();
+      begin
+        bit [SEQUENCE_WIDTH-1:0] spent[$];
+        foreach (visit_of_cancel[number]) begin
+          bit waited = 1'b0;
+          foreach (write_doubts[i])
+          if (write_doubts[i].cancel_known && write_doubts[i].cancel_sequence == number)
+            waited = 1'b1;
+          if (!waited && sequence_behind(number, gate_cancel_next)) spent.push_back(number);
+        end
+        foreach (spent[i]) visit_of_cancel.delete(spent[i]);
+      end
       return complaint;
     endfunction
 
     protected function void decide_write(write_doubt_t doubt, bit visit_first);
       write_visit_before[doubt.number] = visit_first;
       adjust_written(st, cancel_set, doubt, visit_first);
+      if (doubt.rekilled && cancel_set.exists(doubt.key) &&
+          seen_count(doubt.key) > cancel_set[doubt.key].allowed)
+        count_error($sformatf(
+                    "session %0d id %016h had %0d gate cancels, but its WRITE and a new kill allow %0d",
+                    doubt.key[COID_WIDTH+:SESSION_INDEX_WIDTH],
+                    doubt.key[COID_WIDTH-1:0],
+                    seen_count(doubt.key),
+                    cancel_set[doubt.key].allowed
+                    ));
       foreach (branches[i]) begin
         if (branches[i].first_call > doubt.number)
           adjust_written(branches[i].state, branches[i].cancel_set, doubt, visit_first);
       end
       if (cp_valid && cp_first_call > doubt.number)
         adjust_written(cp_state, cp_cancel_set, doubt, visit_first);
+
+      // A first cancel from a visit after the slot marked the written row, so a mark that a clear
+      // left open was made.
+      if (!visit_first && st.mark_uncertain.exists(doubt.slot) && st.orders.exists(doubt.slot) &&
+          {st.orders[doubt.slot].session, st.orders[doubt.slot].client_order_id} == doubt.key)
+        keep_mark(doubt.slot, doubt.key);
     endfunction
 
-    // Counts changed since the WRITE by a close, a cancel reject or a kill are left as they are.
-    // After a clear, a cancel before the slot joins those due before the open mark.
+    // Counts changed since the WRITE by a close or a cancel reject are left as they are. After a
+    // clear, a cancel before the slot joins those due before the open mark, and a new kill leaves
+    // the counts that rekill_doubted set.
     protected function void adjust_written(erd_model_state state, ref cancel_table_t cancels,
                                            input write_doubt_t doubt, input bit visit_first);
       order_entry_t entry;
@@ -2483,6 +2544,15 @@ package erd_model_pkg;
       if (state.mark_uncertain.exists(doubt.slot)) begin
         if (visit_first && state.mark_uncertain[doubt.slot] < doubt.base + 1)
           state.mark_uncertain[doubt.slot] = doubt.base + 1;
+        else if (!visit_first && cancels[doubt.key].allowed == doubt.allowed)
+          cancels[doubt.key].allowed--;
+        return;
+      end
+      if (doubt.rekilled) begin
+        if (visit_first && cancels[doubt.key].required < doubt.base + 2)
+          cancels[doubt.key].required = doubt.base + 2;
+        else if (!visit_first && cancels[doubt.key].allowed > doubt.base + 1)
+          cancels[doubt.key].allowed = doubt.base + 1;
         return;
       end
       if (cancels[doubt.key].allowed != doubt.allowed || cancels[doubt.key].required != doubt.required)
@@ -2820,6 +2890,13 @@ package erd_model_pkg;
                                         int unsigned row, int unsigned way);
       // A replay of the command keeps the one already open and settles nothing twice.
       if (replaying && !(access_open && access_accepted == cycle)) return;
+
+      // Judge the last command before its record is reused. Its windows ended before its
+      // response, so the reports seen so far place its slot.
+      if (!replaying && access_answered) begin
+        string complaint;
+        if (!judge_access(cycle, complaint)) count_error(complaint);
+      end
       if (!replaying) last_write_settles = 1'b1;
       access_call = this_call();
       access_open = 1'b1;

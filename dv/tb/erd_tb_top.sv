@@ -329,6 +329,7 @@ module erd_tb_top;
   `include "refused_write_commit.svh"
   `include "walk_clear_rekill.svh"
   `include "walk_write_settle.svh"
+  `include "walk_rekill_doubt.svh"
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
   `include "lifecycle_edges.svh"
@@ -367,7 +368,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[45] = '{
+  localparam string test_names[46] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -405,6 +406,7 @@ module erd_tb_top;
       "refused_write_commit",
       "walk_clear_rekill",
       "walk_write_settle",
+      "walk_rekill_doubt",
       "audit_clamp",
       "bucket_disabled",
       "register_map_traffic",
@@ -710,6 +712,13 @@ module erd_tb_top;
     if (selected("walk_write_settle")) begin
       #0;
       test_walk_write_settle();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_rekill_doubt")) begin
+      #0;
+      test_walk_rekill_doubt();
       finish_test();
     end
 

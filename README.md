@@ -198,16 +198,14 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   of make top-test takes 1,012 s of CPU with an empty cache and 87 s with a full one, and ten runs
   of the list took 267 s, about 1.1 s per 1,000 cycles of their bounds, or roughly 3,250 s for the
   whole list by that rate.
-- The reference model counts the gate cancels of an entry written back with both cancel flags
-  clear while a kill bit is set from the audit record of the entry's next gate cancel, which places
-  its visit before or after the WRITE's report slot. A second cancel is still allowed without being
-  required when that record was dropped, when a clear, a cancel reject or a close changes the
-  entry's cancels first, or when another table command follows within four cycles of the WRITE's
-  response, so that the model misses the slot. A new kill that meets the entry's open mark before
-  the decision allows up to two more cancels and requires none. After a clear, the cancel that a
-  visit before the clear must send is not required, because a visit that marks nothing shows at no
-  port (walk_write_passed checks that count). A WRITE's lap counts in the gate cancel order check
-  from its acceptance rather than from its slot.
+- The reference model decides whether an entry written back with both cancel flags clear while a
+  kill bit is set gets a second gate cancel from the visit slot of its next gate cancel, which the
+  audit record's timestamp places before or after the WRITE's report slot. When that record was
+  dropped, or when a cancel reject or a close changes the entry's cancels first, the second cancel
+  is allowed without being required. After a clear, the cancel that a visit before the clear must
+  send is not required, because a visit that marks nothing shows at no port (walk_write_passed
+  checks that count). A WRITE's lap counts in the gate cancel order check from its acceptance
+  rather than from its slot.
 - Once the audit sink has held a beat, the scoreboard matches audit records by search and accepts a
   gap flag with no record missing, so random traffic under audit backpressure is checked for the
   order and content of the records and the AUDIT_DROPS total, but not for whether each drop found
