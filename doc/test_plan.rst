@@ -233,7 +233,10 @@ Tests
        of the WRITE's response, and the kill is cleared while the lap's gate cancel of the entry
        waits in the stalled skid buffer. The entry must get one, two, one and one gate cancels, the
        model must allow and require exactly that many, with at least one required right after the
-       new kill, and it must leave no WRITE undecided
+       new kill, and it must leave no WRITE undecided. A fifth round writes back an entry of set 0 in
+       the window after a walk's visit of the last set, so that only the WRITE's lap lets the walk
+       return through set 0. The entry must get two gate cancels, and the model counts that lap
+       only for visits after the WRITE's slot
    * - audit_clamp
      - Position rows written through the table window with a worst case at 2^47 - 1 and -2^47, then
        orders, a fill and a cancel ack whose figures pass 2^47 - 1, each record checked by hand

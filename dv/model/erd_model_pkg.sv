@@ -34,6 +34,7 @@ package erd_model_pkg;
   localparam longint unsigned WALK_SETTLE = 8;  // a walk shows in STATUS by then
   localparam longint unsigned VISIT_KILL_READ = 10;  // kill bits of the ways a visit reads
   localparam longint unsigned VISIT_KILL_WRITTEN = 12;  // and of ways written in the round before
+  localparam longint unsigned REJECT_REARM_DELAY = 18;  // from the last cycle of the report's window
   localparam int unsigned CANCELS_PAST_QUEUE = SKID_DEPTH / 2 + 1;  // a full skid and the port
   localparam longint unsigned HISTORY_CYCLES = 64;
 
@@ -100,6 +101,22 @@ package erd_model_pkg;
     bit [SEQUENCE_WIDTH-1:0] cancel_sequence;
     bit rekilled;  // a new kill met the entry's open mark
   } write_doubt_t;
+
+  // A lap granted to a running walk. Its visits are those launched from `cycle` on, and a WRITE's
+  // cycle follows its slot, which is known only once the reports of its windows are.
+  typedef struct {
+    int unsigned generation;
+    longint unsigned number;  // call that granted it
+    bit write;
+    longint unsigned accepted;  // cycle the WRITE was accepted
+    bit known;
+    longint unsigned cycle;
+  } lap_grant_t;
+
+  typedef struct {
+    int unsigned generation;
+    int unsigned wraps;  // returns through set 0 of the walk up to this gate cancel
+  } wrap_need_t;
 
   // INTERNAL RECORDS
   typedef enum int {
@@ -443,6 +460,11 @@ package erd_model_pkg;
     protected write_doubt_t write_doubts[$];
     protected longint unsigned visit_of_cancel[bit [SEQUENCE_WIDTH-1:0]];  // slot cycle, by sequence
 
+    // LAPS GRANTED, AND GATE CANCELS THAT RETURNED THROUGH SET 0 WAITING ON THEIR VISIT
+    protected lap_grant_t lap_grants[$];
+    protected wrap_need_t wrap_needs[bit [SEQUENCE_WIDTH-1:0]];
+    protected longint unsigned visit_ahead[bit [SEQUENCE_WIDTH-1:0]];  // audit record came first
+
     // KILL BITS BY CYCLE
     protected timed_change_t kill_history[$];  // in call order
 
@@ -484,6 +506,9 @@ package erd_model_pkg;
       write_visit_before.delete();
       write_doubts.delete();
       visit_of_cancel.delete();
+      lap_grants.delete();
+      wrap_needs.delete();
+      visit_ahead.delete();
       kill_history.delete();
       access_lap = 1'b0;
       call_count = 0;
@@ -785,6 +810,21 @@ package erd_model_pkg;
             slot_cycle + VISIT_KILL_READ,
             slot_cycle + VISIT_KILL_WRITTEN
         );
+      if (!sequence_behind(sequence_number, gate_cancel_next))
+        visit_ahead[sequence_number] = slot_cycle;
+      if (wrap_needs.exists(sequence_number)) begin
+        wrap_need_t need = wrap_needs[sequence_number];
+        int unsigned laps = laps_before(need.generation, slot_cycle);
+        wrap_needs.delete(sequence_number);
+        if (laps < need.wraps && complaint == "")
+          complaint = $sformatf(
+              "gate cancel %0d is return %0d through set 0 of its walk, but only %0d laps were granted before its visit at %0d",
+              sequence_number,
+              need.wraps,
+              laps,
+              slot_cycle
+          );
+      end
       // The record can come before the WRITE that waits on this cancel, so every slot is kept
       // until the cancel has been seen on egress.
       visit_of_cancel[sequence_number] = slot_cycle;
@@ -819,8 +859,41 @@ package erd_model_pkg;
       end
       previous = order_last_set;
       order_last_set = set;
-      if (set < previous) order_wraps++;
+      if (set < previous) begin
+        wrap_need_t need;
+        order_wraps++;
+        need.generation = order_generation;
+        need.wraps = order_wraps;
+        if (!visit_ahead.exists(gate_cancel_next - 1)) wrap_needs[gate_cancel_next-1] = need;
+        else if (laps_before(need.generation, visit_ahead[gate_cancel_next-1]) < need.wraps)
+          return 1'b0;
+      end
+      visit_ahead.delete(gate_cancel_next - 1);
       return set >= previous || order_wraps <= st.walk_laps;
+    endfunction
+
+    // Laps of walk `generation` whose visits include one launched in cycle `visit`. A WRITE's lap
+    // counts only from the cycle after its slot, the first window after its acceptance with no
+    // report, which has ended before the visit's window when the lap counts.
+    protected function int unsigned laps_before(int unsigned generation, longint unsigned visit);
+      int unsigned laps = 0;
+      foreach (lap_grants[i]) begin
+        if (lap_grants[i].generation != generation) continue;
+        if (!lap_grants[i].known) begin
+          longint unsigned first = config_cycle(lap_grants[i].accepted);
+          for (int window = 0; window < int'(ACCESS_WAIT_WINDOWS); window++) begin
+            longint unsigned start = first + WINDOW_CYCLES * longint'(window);
+            if (start + WINDOW_CYCLES - 1 >= visit) break;
+            if (!report_between(start, start + WINDOW_CYCLES - 1, visit)) begin
+              lap_grants[i].known = 1'b1;
+              lap_grants[i].cycle = start + WINDOW_CYCLES;
+              break;
+            end
+          end
+        end
+        if (lap_grants[i].known && lap_grants[i].cycle <= visit) laps++;
+      end
+      return laps;
     endfunction
 
     // WRITEs whose entry's count of gate cancels was decided, and those still waiting.
@@ -928,6 +1001,12 @@ package erd_model_pkg;
       end
       command_slots.push_back(taken);
       if (access_rearms && taken > relap_cycle) relap_cycle = taken;
+      foreach (lap_grants[i]) begin
+        if (lap_grants[i].write && lap_grants[i].number == access_call) begin
+          lap_grants[i].known = 1'b1;
+          lap_grants[i].cycle = taken + WINDOW_CYCLES;
+        end
+      end
       if (access_answer_cycle > taken + 6 * WINDOW_CYCLES) begin
         complaint = $sformatf(
             "state-table command accepted at %0d took window %0d at %0d but was answered at %0d, after %0d",
@@ -2084,7 +2163,7 @@ package erd_model_pkg;
       if (rewalk) begin
         if (!relap_known || call_cycle > relap_cycle) relap_cycle = call_cycle;
         relap_known = 1'b1;
-        grant_lap();
+        grant_lap(1'b0, config_cycle(call_cycle) - 1 + REJECT_REARM_DELAY);
         if (!st.scan_due) walker_scan();
       end
 
@@ -2258,7 +2337,7 @@ package erd_model_pkg;
       if (!old && value) begin
         if (!replaying) kill_rises.push_back(effective);
         st.any_kill = 1'b1;
-        grant_lap();
+        grant_lap(1'b0, effective - 1);
         if (!st.scan_due || effective < st.scan_at) st.scan_at = effective;
         st.scan_due = 1'b1;
       end else if (old && !value) begin
@@ -2274,10 +2353,20 @@ package erd_model_pkg;
     endfunction
 
     // A walk started from idle begins at set 0. A kill or cancel reject during it grants one more
-    // pass through set 0.
-    protected function void grant_lap();
+    // pass through set 0, to the visits launched from cycle `from` on.
+    protected function void grant_lap(bit write, longint unsigned from);
       if (st.walk_running) begin
         st.walk_laps++;
+        if (!replaying) begin
+          lap_grant_t grant;
+          grant.generation = st.walk_generation;
+          grant.number = this_call();
+          grant.write = write;
+          grant.accepted = call_cycle;
+          grant.known = !write;
+          grant.cycle = from;
+          lap_grants.push_back(grant);
+        end
       end else begin
         st.walk_running = 1'b1;
         st.walk_generation++;
@@ -2381,7 +2470,7 @@ package erd_model_pkg;
       longint unsigned walk_start = st.last_walk_start;
       bit relap_was_known = relap_known;
       longint unsigned relap_was = relap_cycle;
-      grant_lap();
+      grant_lap(1'b1, 0);
 
       // The lap begins at the slot, up to the last of the command's windows.
       if (st.last_walk_start < call_cycle + WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 1))
@@ -2977,6 +3066,8 @@ package erd_model_pkg;
       // Lap of the WRITE
       if (access_lap) begin
         int unsigned laps = st.walk_laps;
+        for (int i = int'(lap_grants.size()) - 1; i >= 0; i--)
+        if (lap_grants[i].write && lap_grants[i].number == access_call) lap_grants.delete(i);
         undo_lap(st);
         foreach (branches[i]) if (branches[i].first_call > access_call) undo_lap(branches[i].state);
         if (cp_valid && cp_first_call > access_call) undo_lap(cp_state);

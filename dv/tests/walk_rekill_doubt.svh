@@ -5,6 +5,7 @@ localparam int unsigned DOUBT_CLEAR_ACCOUNT = 3;
 localparam int unsigned DOUBT_HELD_SET = 5;
 localparam int unsigned DOUBT_NEXT_SET = 9;
 localparam int unsigned DOUBT_CLEAR_SET = 3;
+localparam int unsigned DOUBT_LAP_ACCOUNT = 5;
 localparam longint unsigned DOUBT_VISIT_LIMIT = 400;  // cycles
 
 typedef struct {
@@ -195,6 +196,66 @@ task automatic doubt_round(doubt_round_t round, ref logic [63:0] next_id);
   set_enable(1'b1);
 endtask
 
+// A walk from idle over an account with an entry in set 0 and one in the last set, with no
+// traffic, visits set s in the s-th window that ends after the kill bit rises. A WRITE of the set 0
+// entry back with both flags clear is accepted in the window after the last set's visit, which is
+// idle, so its slot is the window after that. Only the WRITE's lap lets the walk return through set
+// 0, and the model must count it from the slot, not from the acceptance window.
+task automatic doubt_lap_round(ref logic [63:0] next_id);
+  string name = "WRITE accepted after the last set's visit";
+  logic [63:0] id;
+  int unsigned way;
+  int unsigned top_sets[$];
+  longint unsigned accepted;
+  longint unsigned risen;
+  longint unsigned first_window;
+  image_t written;
+  logic [1:0] resp;
+
+  id = exposure_id_in_set(0, 0, next_id);
+  next_id = id + 1;
+  void'(send_new(0, DOUBT_LAP_ACCOUNT, 1, 1'b0, id, good_price(1), good_quantity(1, 1)));
+  top_sets.push_back(OPEN_SETS - 1);
+  walker_open_in_sets(DOUBT_LAP_ACCOUNT, top_sets, next_id);
+  wait_sources_idle();
+  wait_cycles(60);
+  walk_find_way(TABLE_OPEN_ORDER, 0, DOUBT_LAP_ACCOUNT, id, way);
+  table_read(TABLE_OPEN_ORDER, 0, written, resp, way);
+  set_enable(1'b0);
+  table_address(TABLE_OPEN_ORDER, 0, way);
+  table_fill(written, ORDER_ENTRY_WIDTH);
+
+  // KILL, THEN WRITE AFTER THE LAST SET
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(DOUBT_LAP_ACCOUNT));
+  u_axil.write(REG_KILL_ACCOUNT, 32'd1, resp, accepted);
+  risen = accepted + 1;
+  first_window = walk_window_of(risen);
+  if (walk_window_start(first_window) + PHASES - 1 <= risen) first_window++;
+  wait_until_cycle(walk_window_start(first_window + OPEN_SETS));
+  fork
+    table_command(COMMAND_WRITE, resp);
+    access_watch_accept(accepted);
+  join
+  if (resp !== RESP_OKAY) tb_error($sformatf("%s: WRITE refused", name));
+  if (walk_window_of(accepted) != first_window + OPEN_SETS)
+    tb_error($sformatf(
+             "%s: WRITE accepted in window %0d, not in window %0d after the last set's visit",
+             name,
+             walk_window_of(
+                 accepted
+             ),
+             first_window + OPEN_SETS
+             ));
+
+  wait_status_clear(STATUS_WALKING);
+  wait_cycles(2 * SKID_DEPTH);
+  if (remark_cancels(0, id) != 2)
+    tb_error($sformatf("%s: %0d gate cancels of the entry, expected 2", name, remark_cancels(0, id)));
+  doubt_bounds(name, "after the walk", id, 2, 2);
+  doubt_kill(DOUBT_LAP_ACCOUNT, 1'b0);
+  set_enable(1'b1);
+endtask
+
 task automatic test_walk_rekill_doubt();
   logic [63:0] next_id = 64'd90000;
   doubt_round_t rounds[4];
@@ -211,6 +272,7 @@ task automatic test_walk_rekill_doubt();
   remark_feed_on = 1'b0;
   remark_feed();
   foreach (rounds[index]) doubt_round(rounds[index], next_id);
+  doubt_lap_round(next_id);
   drain();
   final_checks();
 endtask

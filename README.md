@@ -204,8 +204,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   dropped, or when a cancel reject or a close changes the entry's cancels first, the second cancel
   is allowed without being required. After a clear, the cancel that a visit before the clear must
   send is not required, because a visit that marks nothing shows at no port (walk_write_passed
-  checks that count). A WRITE's lap counts in the gate cancel order check from its acceptance
-  rather than from its slot.
+  checks that count). A return through set 0 that needs a WRITE's lap is checked against the
+  WRITE's slot once the gate cancel's audit record gives its visit, and only against the WRITE's
+  acceptance when that record is dropped.
 - Once the audit sink has held a beat, the scoreboard matches audit records by search and accepts a
   gap flag with no record missing, so random traffic under audit backpressure is checked for the
   order and content of the records and the AUDIT_DROPS total, but not for whether each drop found
