@@ -643,8 +643,8 @@ There are kill bits at three levels: one global bit, one per session and one per
 rejected with the kill reason of the first level (global, session, account) whose bit covering the order
 was set in cycle t0 + 1. This applies to every order type.
 
-- A kill bit written over AXI4-Lite is set from the second cycle after the cycle in which the write
-  was accepted (the later of the aw and w handshakes, tw). An order is killed by it exactly when
+- A kill bit written over AXI4-Lite takes its new value, set or clear, from the second cycle after
+  the cycle in which the write was accepted (the later of the aw and w handshakes, tw). An order is killed by it exactly when
   t0 >= tw + 1.
 - ``kill_pin`` sets the global bit through a two-flop synchronizer. If the pin is first sampled high at
   the clock edge ending cycle tp and held high for at least two cycles, an order is killed by it

@@ -225,6 +225,13 @@ Tests
      - A kill cleared in mid-walk and set again, once with the walker held before the entry by a
        report in every window and once with the entry's gate cancel held in the stalled skid buffer
        at the clear, each with exactly one gate cancel for the entry
+   * - walk_clear_visits
+     - A walk from idle with no traffic over one account with an entry in set 2 and one in set 9, so
+       that the visit of set s takes the slot of the s-th window ending after the kill bit rises.
+       The kill is cleared first between the two visits and then, on a second walk, within a cycle
+       or two of the edge at which the visit of set 9 still reads the bit set. Each entry must get
+       a gate cancel exactly when the bit still reads 1 ten cycles after its visit's slot, and the
+       model must allow and require exactly that count and leave no mark open
    * - walk_rekill_doubt
      - An entry of a killed account written back with both cancel flags clear while the model cannot
        yet tell whether a visit before the WRITE's slot marked it. In four rounds the kill is
@@ -454,7 +461,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        whose kill bits cover the entry's scope
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
        walk_rate, walk_client_cancel, walk_dropped_visit, walk_write_passed, walk_write_settle,
-       walk_clear_rekill, walk_rekill_doubt, random_mix, random_full
+       walk_clear_rekill, walk_rekill_doubt, walk_clear_visits, random_mix, random_full
      - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
        cover_walker_visit_dropped, cover_walker_dropped_visit_busy_set, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,

@@ -267,6 +267,9 @@ package erd_model_pkg;
     int unsigned walk_laps;  // passes back through set 0 granted to the current walk
     longint unsigned last_walk_start;
     bit scan_due;  // a new kill whose marks wait for the orders that arrived before it
+    bit walk_from_kill;  // the walk was started from idle by a kill bit
+    longint unsigned walk_rise;  // cycle in which that bit went to 1
+    int unsigned marked_in[int unsigned];  // walk generation of each walker mark
     longint unsigned scan_at;
     bit pin_rise_seen;
     bit pin_fall_seen;
@@ -465,6 +468,10 @@ package erd_model_pkg;
     protected wrap_need_t wrap_needs[bit [SEQUENCE_WIDTH-1:0]];
     protected longint unsigned visit_ahead[bit [SEQUENCE_WIDTH-1:0]];  // audit record came first
 
+    // EGRESS
+    protected bit any_egress_stall;
+    protected longint unsigned last_egress_stall;
+
     // KILL BITS BY CYCLE
     protected timed_change_t kill_history[$];  // in call order
 
@@ -509,6 +516,8 @@ package erd_model_pkg;
       lap_grants.delete();
       wrap_needs.delete();
       visit_ahead.delete();
+      any_egress_stall = 1'b0;
+      last_egress_stall = 0;
       kill_history.delete();
       access_lap = 1'b0;
       call_count = 0;
@@ -714,6 +723,12 @@ package erd_model_pkg;
       scan_now();
       allowed  = cancel_set.exists(key) ? cancel_set[key].allowed : 0;
       required = cancel_set.exists(key) ? cancel_set[key].required : 0;
+    endfunction
+
+    // A cycle in which egress was not ready, which can hold back the walker's gate cancels.
+    function void egress_not_ready(longint unsigned cycle);
+      any_egress_stall  = 1'b1;
+      last_egress_stall = cycle;
     endfunction
 
     // Audit records must wait while this is 1, because later events may still be derived again.
@@ -2337,11 +2352,11 @@ package erd_model_pkg;
       if (!old && value) begin
         if (!replaying) kill_rises.push_back(effective);
         st.any_kill = 1'b1;
-        grant_lap(1'b0, effective - 1);
+        grant_lap(1'b0, effective - 1, 1'b1);
         if (!st.scan_due || effective < st.scan_at) st.scan_at = effective;
         st.scan_due = 1'b1;
       end else if (old && !value) begin
-        walker_clear();
+        walker_clear(effective);
       end
     endfunction
 
@@ -2354,7 +2369,7 @@ package erd_model_pkg;
 
     // A walk started from idle begins at set 0. A kill or cancel reject during it grants one more
     // pass through set 0, to the visits launched from cycle `from` on.
-    protected function void grant_lap(bit write, longint unsigned from);
+    protected function void grant_lap(bit write, longint unsigned from, bit kill = 1'b0);
       if (st.walk_running) begin
         st.walk_laps++;
         if (!replaying) begin
@@ -2371,6 +2386,8 @@ package erd_model_pkg;
         st.walk_running = 1'b1;
         st.walk_generation++;
         st.walk_laps = 0;
+        st.walk_from_kill = kill;
+        st.walk_rise = from;
       end
       st.last_walk_start = call_cycle;
     endfunction
@@ -2417,6 +2434,7 @@ package erd_model_pkg;
       entry.cancel_requested = 1'b1;
       entry.cancel_pending = 1'b1;
       st.orders[index] = entry;
+      st.marked_in[index] = st.walk_generation;
       st.walker_counter++;
 
       if (cancel_set.exists(key)) begin
@@ -2446,16 +2464,59 @@ package erd_model_pkg;
       cancel_set[key]   = expected;
     endfunction
 
-    // Entries of a cleared scope may or may not have been marked yet.
-    protected function void walker_clear();
+    // Entries of a cleared scope may or may not have been marked yet. A walk whose visit windows
+    // are known decides each of them from the cycle of its set's visit.
+    protected function void walker_clear(longint unsigned effective);
+      longint unsigned first_end;
+      bit timed = visits_timed(first_end);
       foreach (st.orders[index]) begin
         order_entry_t entry = st.orders[index];
         cancel_key_t  key = {entry.session, entry.client_order_id};
         if (!entry.cancel_requested || covered(entry) || !cancel_set.exists(key)) continue;
         if (seen_count(key) >= cancel_set[key].allowed) continue;
+        if (timed && st.marked_in.exists(index) && st.marked_in[index] == st.walk_generation) begin
+          longint unsigned visit = first_end + WINDOW_CYCLES * longint'(index / WAYS);
+          if (visit + VISIT_KILL_READ < effective) continue;
+          entry.cancel_requested = 1'b0;
+          entry.cancel_pending = 1'b0;
+          st.orders[index] = entry;
+          cancel_set[key].allowed--;
+          if (cancel_set[key].required > cancel_set[key].allowed)
+            cancel_set[key].required = cancel_set[key].allowed;
+          continue;
+        end
         st.mark_uncertain[index] = seen_count(key);
         cancel_set[key].required = seen_count(key);
       end
+    endfunction
+
+    // A walk started from idle by a kill, with no later kill or rearm, no open mark, at most one
+    // entry to mark per set, egress ready and no report, order or table command since, launches a
+    // visit of set s in the s-th window ending after the later of the bit's rise and the end of
+    // init. `first_end` is the last cycle of the first of these windows.
+    protected function bit visits_timed(output longint unsigned first_end);
+      int unsigned marks[int unsigned];
+      longint unsigned start;
+      first_end = 0;
+      if (!st.walk_running || st.walk_laps != 0 || !st.walk_from_kill || !st.open_known) return 1'b0;
+      if (st.mark_uncertain.size() != 0 || st.scan_due || access_open) return 1'b0;
+      start = st.walk_rise > st.open_cycle - 1 ? st.walk_rise : st.open_cycle - 1;
+      first_end = start + 1;
+      while ((first_end - st.open_cycle) % WINDOW_CYCLES != WINDOW_CYCLES - 1) first_end++;
+      if (st.any_report && st.last_report + WINDOW_CYCLES > first_end) return 1'b0;
+      if (st.any_order && st.last_order >= st.walk_rise) return 1'b0;
+      if (st.any_table_command && st.last_table_command +
+          WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 2) >= st.walk_rise)
+        return 1'b0;
+      if (any_egress_stall && last_egress_stall >= st.walk_rise) return 1'b0;
+      foreach (st.orders[index]) begin
+        if (!st.orders[index].cancel_requested || !st.marked_in.exists(index) ||
+            st.marked_in[index] != st.walk_generation)
+          continue;
+        if (marks.exists(index / WAYS)) return 1'b0;
+        marks[index/WAYS] = 1;
+      end
+      return 1'b1;
     endfunction
 
     // An accepted WRITE of an open order starts another lap while any kill bit is set, so the entry

@@ -204,6 +204,9 @@ module erd_tb_monitor
           read_expect_q.push_back(expect_read);
         end
 
+        // EGRESS READY
+        if (!m_egress_tready) model.egress_not_ready(cycle);
+
         // KILL PIN
         if (kill_pin && !kill_pin_sampled) model.kill_pin_rise(cycle);
         if (!kill_pin && kill_pin_sampled) model.kill_pin_fall(cycle);

@@ -330,6 +330,7 @@ module erd_tb_top;
   `include "walk_clear_rekill.svh"
   `include "walk_write_settle.svh"
   `include "walk_rekill_doubt.svh"
+  `include "walk_clear_visits.svh"
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
   `include "lifecycle_edges.svh"
@@ -368,7 +369,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[46] = '{
+  localparam string test_names[47] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -407,6 +408,7 @@ module erd_tb_top;
       "walk_clear_rekill",
       "walk_write_settle",
       "walk_rekill_doubt",
+      "walk_clear_visits",
       "audit_clamp",
       "bucket_disabled",
       "register_map_traffic",
@@ -719,6 +721,13 @@ module erd_tb_top;
     if (selected("walk_rekill_doubt")) begin
       #0;
       test_walk_rekill_doubt();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_clear_visits")) begin
+      #0;
+      test_walk_clear_visits();
       finish_test();
     end
 

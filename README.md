@@ -203,10 +203,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   audit record's timestamp places before or after the WRITE's report slot. When that record was
   dropped, or when a cancel reject or a close changes the entry's cancels first, the second cancel
   is allowed without being required. After a clear, the cancel that a visit before the clear must
-  send is not required, because a visit that marks nothing shows at no port (walk_write_passed
-  checks that count). A return through set 0 that needs a WRITE's lap is checked against the
-  WRITE's slot once the gate cancel's audit record gives its visit, and only against the WRITE's
-  acceptance when that record is dropped.
+  send is required only for a walk started from idle by a kill, with no later kill or rearm, at
+  most one entry to mark per set, egress ready and no report, order or table command since the
+  kill, where the visit windows are known (walk_clear_visits). Otherwise it is not required,
+  because a visit that marks nothing shows at no port (walk_write_passed checks that count). A
+  return through set 0 that needs a WRITE's lap is checked against the WRITE's slot once the gate
+  cancel's audit record gives its visit, and only against the WRITE's acceptance when that record
+  is dropped.
 - Once the audit sink has held a beat, the scoreboard matches audit records by search and accepts a
   gap flag with no record missing, so random traffic under audit backpressure is checked for the
   order and content of the records and the AUDIT_DROPS total, but not for whether each drop found
