@@ -1565,7 +1565,7 @@ module erd_model_selftest;
     kill_account(25, 1'b0);
     check("the clear leaves set 9 open", cancel_counts(ids[7], 2, 0));
     kill_account(25, 1'b1);
-    check("the new kill allows none to two cancels", cancel_counts(ids[7], 2, 0));
+    check("the new kill requires one of up to two cancels", cancel_counts(ids[7], 2, 1));
 
     for (int account = 20; account <= 26; account++) kill_account(account, 1'b0);
     void'(write(REG_CONTROL, 1));
