@@ -34,6 +34,7 @@ package erd_model_pkg;
   localparam longint unsigned WALK_SETTLE = 8;  // a walk shows in STATUS by then
   localparam longint unsigned VISIT_KILL_READ = 10;  // kill bits of the ways a visit reads
   localparam longint unsigned VISIT_KILL_WRITTEN = 12;  // and of ways written in the round before
+  localparam longint unsigned REJECT_REARM_DELAY = 18;  // from the last cycle of the report's window
   localparam int unsigned CANCELS_PAST_QUEUE = SKID_DEPTH / 2 + 1;  // a full skid and the port
   localparam longint unsigned HISTORY_CYCLES = 64;
 
@@ -98,7 +99,24 @@ package erd_model_pkg;
     longint unsigned slot_cycle;  // last cycle of the WRITE's window
     bit cancel_known;
     bit [SEQUENCE_WIDTH-1:0] cancel_sequence;
+    bit rekilled;  // a new kill met the entry's open mark
   } write_doubt_t;
+
+  // A lap granted to a running walk. Its visits are those launched from `cycle` on, and a WRITE's
+  // cycle follows its slot, which is known only once the reports of its windows are.
+  typedef struct {
+    int unsigned generation;
+    longint unsigned number;  // call that granted it
+    bit write;
+    longint unsigned accepted;  // cycle the WRITE was accepted
+    bit known;
+    longint unsigned cycle;
+  } lap_grant_t;
+
+  typedef struct {
+    int unsigned generation;
+    int unsigned wraps;  // returns through set 0 of the walk up to this gate cancel
+  } wrap_need_t;
 
   // INTERNAL RECORDS
   typedef enum int {
@@ -249,6 +267,9 @@ package erd_model_pkg;
     int unsigned walk_laps;  // passes back through set 0 granted to the current walk
     longint unsigned last_walk_start;
     bit scan_due;  // a new kill whose marks wait for the orders that arrived before it
+    bit walk_from_kill;  // the walk was started from idle by a kill bit
+    longint unsigned walk_rise;  // cycle in which that bit went to 1
+    int unsigned marked_in[int unsigned];  // walk generation of each walker mark
     longint unsigned scan_at;
     bit pin_rise_seen;
     bit pin_fall_seen;
@@ -442,6 +463,15 @@ package erd_model_pkg;
     protected write_doubt_t write_doubts[$];
     protected longint unsigned visit_of_cancel[bit [SEQUENCE_WIDTH-1:0]];  // slot cycle, by sequence
 
+    // LAPS GRANTED, AND GATE CANCELS THAT RETURNED THROUGH SET 0 WAITING ON THEIR VISIT
+    protected lap_grant_t lap_grants[$];
+    protected wrap_need_t wrap_needs[bit [SEQUENCE_WIDTH-1:0]];
+    protected longint unsigned visit_ahead[bit [SEQUENCE_WIDTH-1:0]];  // audit record came first
+
+    // EGRESS
+    protected bit any_egress_stall;
+    protected longint unsigned last_egress_stall;
+
     // KILL BITS BY CYCLE
     protected timed_change_t kill_history[$];  // in call order
 
@@ -483,6 +513,11 @@ package erd_model_pkg;
       write_visit_before.delete();
       write_doubts.delete();
       visit_of_cancel.delete();
+      lap_grants.delete();
+      wrap_needs.delete();
+      visit_ahead.delete();
+      any_egress_stall = 1'b0;
+      last_egress_stall = 0;
       kill_history.delete();
       access_lap = 1'b0;
       call_count = 0;
@@ -681,6 +716,21 @@ package erd_model_pkg;
       return st.mark_uncertain.exists(index);
     endfunction
 
+    // Gate cancels of this key that the model allows and requires in all, counted from reset.
+    function void cancel_bounds(bit [7:0] session, bit [63:0] client_order_id,
+                                output int unsigned allowed, output int unsigned required);
+      cancel_key_t key = {session[SESSION_INDEX_WIDTH-1:0], client_order_id};
+      scan_now();
+      allowed  = cancel_set.exists(key) ? cancel_set[key].allowed : 0;
+      required = cancel_set.exists(key) ? cancel_set[key].required : 0;
+    endfunction
+
+    // A cycle in which egress was not ready, which can hold back the walker's gate cancels.
+    function void egress_not_ready(longint unsigned cycle);
+      any_egress_stall  = 1'b1;
+      last_egress_stall = cycle;
+    endfunction
+
     // Audit records must wait while this is 1, because later events may still be derived again.
     function bit outcome_open();
       return branches.size() != 0;
@@ -775,10 +825,26 @@ package erd_model_pkg;
             slot_cycle + VISIT_KILL_READ,
             slot_cycle + VISIT_KILL_WRITTEN
         );
+      if (!sequence_behind(sequence_number, gate_cancel_next))
+        visit_ahead[sequence_number] = slot_cycle;
+      if (wrap_needs.exists(sequence_number)) begin
+        wrap_need_t need = wrap_needs[sequence_number];
+        int unsigned laps = laps_before(need.generation, slot_cycle);
+        wrap_needs.delete(sequence_number);
+        if (laps < need.wraps && complaint == "")
+          complaint = $sformatf(
+              "gate cancel %0d is return %0d through set 0 of its walk, but only %0d laps were granted before its visit at %0d",
+              sequence_number,
+              need.wraps,
+              laps,
+              slot_cycle
+          );
+      end
+      // The record can come before the WRITE that waits on this cancel, so every slot is kept
+      // until the cancel has been seen on egress.
+      visit_of_cancel[sequence_number] = slot_cycle;
       if (write_doubts.size() != 0) begin
-        string settled;
-        visit_of_cancel[sequence_number] = slot_cycle;
-        settled = settle_write_doubts();
+        string settled = settle_write_doubts();
         if (complaint == "") complaint = settled;
       end
       return complaint == "";
@@ -808,8 +874,41 @@ package erd_model_pkg;
       end
       previous = order_last_set;
       order_last_set = set;
-      if (set < previous) order_wraps++;
+      if (set < previous) begin
+        wrap_need_t need;
+        order_wraps++;
+        need.generation = order_generation;
+        need.wraps = order_wraps;
+        if (!visit_ahead.exists(gate_cancel_next - 1)) wrap_needs[gate_cancel_next-1] = need;
+        else if (laps_before(need.generation, visit_ahead[gate_cancel_next-1]) < need.wraps)
+          return 1'b0;
+      end
+      visit_ahead.delete(gate_cancel_next - 1);
       return set >= previous || order_wraps <= st.walk_laps;
+    endfunction
+
+    // Laps of walk `generation` whose visits include one launched in cycle `visit`. A WRITE's lap
+    // counts only from the cycle after its slot, the first window after its acceptance with no
+    // report, which has ended before the visit's window when the lap counts.
+    protected function int unsigned laps_before(int unsigned generation, longint unsigned visit);
+      int unsigned laps = 0;
+      foreach (lap_grants[i]) begin
+        if (lap_grants[i].generation != generation) continue;
+        if (!lap_grants[i].known) begin
+          longint unsigned first = config_cycle(lap_grants[i].accepted);
+          for (int window = 0; window < int'(ACCESS_WAIT_WINDOWS); window++) begin
+            longint unsigned start = first + WINDOW_CYCLES * longint'(window);
+            if (start + WINDOW_CYCLES - 1 >= visit) break;
+            if (!report_between(start, start + WINDOW_CYCLES - 1, visit)) begin
+              lap_grants[i].known = 1'b1;
+              lap_grants[i].cycle = start + WINDOW_CYCLES;
+              break;
+            end
+          end
+        end
+        if (lap_grants[i].known && lap_grants[i].cycle <= visit) laps++;
+      end
+      return laps;
     endfunction
 
     // WRITEs whose entry's count of gate cancels was decided, and those still waiting.
@@ -867,12 +966,17 @@ package erd_model_pkg;
     // window k, walk or not, and the response comes by the cycle after window k + 5. SLVERR comes
     // in the cycle after the 16th window, and only when none of the 16 was idle.
     function bit state_access_check(longint unsigned cycle, output string complaint);
+      complaint = "";
+      if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
+      return judge_access(cycle, complaint);
+    endfunction
+
+    protected function bit judge_access(longint unsigned cycle, output string complaint);
       longint unsigned first = config_cycle(access_accepted);
       longint unsigned refusal = first + WINDOW_CYCLES * ACCESS_WAIT_WINDOWS;
       longint unsigned taken = 0;
       int idle_window = -1;
       complaint = "";
-      if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
       access_answered = 1'b0;
       for (int window = 0; window < int'(ACCESS_WAIT_WINDOWS); window++) begin
         longint unsigned start = first + WINDOW_CYCLES * longint'(window);
@@ -912,6 +1016,12 @@ package erd_model_pkg;
       end
       command_slots.push_back(taken);
       if (access_rearms && taken > relap_cycle) relap_cycle = taken;
+      foreach (lap_grants[i]) begin
+        if (lap_grants[i].write && lap_grants[i].number == access_call) begin
+          lap_grants[i].known = 1'b1;
+          lap_grants[i].cycle = taken + WINDOW_CYCLES;
+        end
+      end
       if (access_answer_cycle > taken + 6 * WINDOW_CYCLES) begin
         complaint = $sformatf(
             "state-table command accepted at %0d took window %0d at %0d but was answered at %0d, after %0d",
@@ -2068,7 +2178,7 @@ package erd_model_pkg;
       if (rewalk) begin
         if (!relap_known || call_cycle > relap_cycle) relap_cycle = call_cycle;
         relap_known = 1'b1;
-        grant_lap();
+        grant_lap(1'b0, config_cycle(call_cycle) - 1 + REJECT_REARM_DELAY);
         if (!st.scan_due) walker_scan();
       end
 
@@ -2242,11 +2352,11 @@ package erd_model_pkg;
       if (!old && value) begin
         if (!replaying) kill_rises.push_back(effective);
         st.any_kill = 1'b1;
-        grant_lap();
+        grant_lap(1'b0, effective - 1, 1'b1);
         if (!st.scan_due || effective < st.scan_at) st.scan_at = effective;
         st.scan_due = 1'b1;
       end else if (old && !value) begin
-        walker_clear();
+        walker_clear(effective);
       end
     endfunction
 
@@ -2258,14 +2368,26 @@ package erd_model_pkg;
     endfunction
 
     // A walk started from idle begins at set 0. A kill or cancel reject during it grants one more
-    // pass through set 0.
-    protected function void grant_lap();
+    // pass through set 0, to the visits launched from cycle `from` on.
+    protected function void grant_lap(bit write, longint unsigned from, bit kill = 1'b0);
       if (st.walk_running) begin
         st.walk_laps++;
+        if (!replaying) begin
+          lap_grant_t grant;
+          grant.generation = st.walk_generation;
+          grant.number = this_call();
+          grant.write = write;
+          grant.accepted = call_cycle;
+          grant.known = !write;
+          grant.cycle = from;
+          lap_grants.push_back(grant);
+        end
       end else begin
         st.walk_running = 1'b1;
         st.walk_generation++;
         st.walk_laps = 0;
+        st.walk_from_kill = kill;
+        st.walk_rise = from;
       end
       st.last_walk_start = call_cycle;
     endfunction
@@ -2294,11 +2416,8 @@ package erd_model_pkg;
             mark_entry(index);
           end
         end else if (st.mark_uncertain.exists(index) && !write_pending(index)) begin
-          // With a WRITE still waiting on its first cancel, that cancel may be the open mark's
-          // or one before the WRITE, so anything from none to two more is allowed.
           if (cancel_set.exists(key) && write_doubted(key)) begin
-            cancel_set[key].allowed  = st.mark_uncertain[index] + 2;
-            cancel_set[key].required = st.mark_uncertain[index];
+            rekill_doubted(index, key);
           end else if (cancel_set.exists(key)) begin
             cancel_set[key].allowed  = st.mark_uncertain[index] + 1;
             cancel_set[key].required = st.mark_uncertain[index] + 1;
@@ -2315,6 +2434,7 @@ package erd_model_pkg;
       entry.cancel_requested = 1'b1;
       entry.cancel_pending = 1'b1;
       st.orders[index] = entry;
+      st.marked_in[index] = st.walk_generation;
       st.walker_counter++;
 
       if (cancel_set.exists(key)) begin
@@ -2344,16 +2464,59 @@ package erd_model_pkg;
       cancel_set[key]   = expected;
     endfunction
 
-    // Entries of a cleared scope may or may not have been marked yet.
-    protected function void walker_clear();
+    // Entries of a cleared scope may or may not have been marked yet. A walk whose visit windows
+    // are known decides each of them from the cycle of its set's visit.
+    protected function void walker_clear(longint unsigned effective);
+      longint unsigned first_end;
+      bit timed = visits_timed(first_end);
       foreach (st.orders[index]) begin
         order_entry_t entry = st.orders[index];
         cancel_key_t  key = {entry.session, entry.client_order_id};
         if (!entry.cancel_requested || covered(entry) || !cancel_set.exists(key)) continue;
         if (seen_count(key) >= cancel_set[key].allowed) continue;
+        if (timed && st.marked_in.exists(index) && st.marked_in[index] == st.walk_generation) begin
+          longint unsigned visit = first_end + WINDOW_CYCLES * longint'(index / WAYS);
+          if (visit + VISIT_KILL_READ < effective) continue;
+          entry.cancel_requested = 1'b0;
+          entry.cancel_pending = 1'b0;
+          st.orders[index] = entry;
+          cancel_set[key].allowed--;
+          if (cancel_set[key].required > cancel_set[key].allowed)
+            cancel_set[key].required = cancel_set[key].allowed;
+          continue;
+        end
         st.mark_uncertain[index] = seen_count(key);
         cancel_set[key].required = seen_count(key);
       end
+    endfunction
+
+    // A walk started from idle by a kill, with no later kill or rearm, no open mark, at most one
+    // entry to mark per set, egress ready and no report, order or table command since, launches a
+    // visit of set s in the s-th window ending after the later of the bit's rise and the end of
+    // init. `first_end` is the last cycle of the first of these windows.
+    protected function bit visits_timed(output longint unsigned first_end);
+      int unsigned marks[int unsigned];
+      longint unsigned start;
+      first_end = 0;
+      if (!st.walk_running || st.walk_laps != 0 || !st.walk_from_kill || !st.open_known) return 1'b0;
+      if (st.mark_uncertain.size() != 0 || st.scan_due || access_open) return 1'b0;
+      start = st.walk_rise > st.open_cycle - 1 ? st.walk_rise : st.open_cycle - 1;
+      first_end = start + 1;
+      while ((first_end - st.open_cycle) % WINDOW_CYCLES != WINDOW_CYCLES - 1) first_end++;
+      if (st.any_report && st.last_report + WINDOW_CYCLES > first_end) return 1'b0;
+      if (st.any_order && st.last_order >= st.walk_rise) return 1'b0;
+      if (st.any_table_command && st.last_table_command +
+          WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 2) >= st.walk_rise)
+        return 1'b0;
+      if (any_egress_stall && last_egress_stall >= st.walk_rise) return 1'b0;
+      foreach (st.orders[index]) begin
+        if (!st.orders[index].cancel_requested || !st.marked_in.exists(index) ||
+            st.marked_in[index] != st.walk_generation)
+          continue;
+        if (marks.exists(index / WAYS)) return 1'b0;
+        marks[index/WAYS] = 1;
+      end
+      return 1'b1;
     endfunction
 
     // An accepted WRITE of an open order starts another lap while any kill bit is set, so the entry
@@ -2368,7 +2531,7 @@ package erd_model_pkg;
       longint unsigned walk_start = st.last_walk_start;
       bit relap_was_known = relap_known;
       longint unsigned relap_was = relap_cycle;
-      grant_lap();
+      grant_lap(1'b1, 0);
 
       // The lap begins at the slot, up to the last of the command's windows.
       if (st.last_walk_start < call_cycle + WINDOW_CYCLES * (ACCESS_WAIT_WINDOWS + 1))
@@ -2431,12 +2594,34 @@ package erd_model_pkg;
       doubt.slot_cycle = 0;
       doubt.cancel_known = 1'b0;
       doubt.cancel_sequence = '0;
+      doubt.rekilled = 1'b0;
       write_doubts.push_back(doubt);
+    endfunction
+
+    // A new kill meets the open mark of an entry whose WRITE still waits on its first cancel. The
+    // row the WRITE left is marked exactly once, by the lap of the WRITE before the clear or by the
+    // lap of the new kill, and a visit before the WRITE's slot adds one cancel more. The doubt then
+    // settles that cancel like any other.
+    protected function void rekill_doubted(int unsigned index, cancel_key_t key);
+      int position = -1;
+      int unsigned seen = st.mark_uncertain[index];
+      foreach (write_doubts[i]) if (write_doubts[i].key == key) position = i;
+      cancel_set[key].allowed = write_doubts[position].base + 2;
+      cancel_set[key].required = seen > write_doubts[position].base + 1 ?
+          seen : write_doubts[position].base + 1;
+      write_doubts[position].rekilled = 1'b1;
     endfunction
 
     protected function bit write_doubted(cancel_key_t key);
       foreach (write_doubts[i]) if (write_doubts[i].key == key) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // Whether `number` comes before `next` in sequence order, modulo 2^32.
+    protected function bit sequence_behind(bit [SEQUENCE_WIDTH-1:0] number,
+                                           bit [SEQUENCE_WIDTH-1:0] next);
+      bit [SEQUENCE_WIDTH-1:0] distance = number - next;
+      return distance[SEQUENCE_WIDTH-1];
     endfunction
 
     // Decides every WRITE whose slot and first cancel's visit are both known.
@@ -2457,23 +2642,49 @@ package erd_model_pkg;
         else decide_write(doubt, visit < doubt.slot_cycle);
         write_doubts.delete(i);
       end
-      if (write_doubts.size() == 0) visit_of_cancel.delete();
+      begin
+        bit [SEQUENCE_WIDTH-1:0] spent[$];
+        foreach (visit_of_cancel[number]) begin
+          bit waited = 1'b0;
+          foreach (write_doubts[i])
+          if (write_doubts[i].cancel_known && write_doubts[i].cancel_sequence == number)
+            waited = 1'b1;
+          if (!waited && sequence_behind(number, gate_cancel_next)) spent.push_back(number);
+        end
+        foreach (spent[i]) visit_of_cancel.delete(spent[i]);
+      end
       return complaint;
     endfunction
 
     protected function void decide_write(write_doubt_t doubt, bit visit_first);
       write_visit_before[doubt.number] = visit_first;
       adjust_written(st, cancel_set, doubt, visit_first);
+      if (doubt.rekilled && cancel_set.exists(doubt.key) &&
+          seen_count(doubt.key) > cancel_set[doubt.key].allowed)
+        count_error($sformatf(
+                    "session %0d id %016h had %0d gate cancels, but its WRITE and a new kill allow %0d",
+                    doubt.key[COID_WIDTH+:SESSION_INDEX_WIDTH],
+                    doubt.key[COID_WIDTH-1:0],
+                    seen_count(doubt.key),
+                    cancel_set[doubt.key].allowed
+                    ));
       foreach (branches[i]) begin
         if (branches[i].first_call > doubt.number)
           adjust_written(branches[i].state, branches[i].cancel_set, doubt, visit_first);
       end
       if (cp_valid && cp_first_call > doubt.number)
         adjust_written(cp_state, cp_cancel_set, doubt, visit_first);
+
+      // A first cancel from a visit after the slot marked the written row, so a mark that a clear
+      // left open was made.
+      if (!visit_first && st.mark_uncertain.exists(doubt.slot) && st.orders.exists(doubt.slot) &&
+          {st.orders[doubt.slot].session, st.orders[doubt.slot].client_order_id} == doubt.key)
+        keep_mark(doubt.slot, doubt.key);
     endfunction
 
-    // Counts changed since the WRITE by a close, a cancel reject or a kill are left as they are.
-    // After a clear, a cancel before the slot joins those due before the open mark.
+    // Counts changed since the WRITE by a close or a cancel reject are left as they are. After a
+    // clear, a cancel before the slot joins those due before the open mark, and a new kill leaves
+    // the counts that rekill_doubted set.
     protected function void adjust_written(erd_model_state state, ref cancel_table_t cancels,
                                            input write_doubt_t doubt, input bit visit_first);
       order_entry_t entry;
@@ -2483,6 +2694,15 @@ package erd_model_pkg;
       if (state.mark_uncertain.exists(doubt.slot)) begin
         if (visit_first && state.mark_uncertain[doubt.slot] < doubt.base + 1)
           state.mark_uncertain[doubt.slot] = doubt.base + 1;
+        else if (!visit_first && cancels[doubt.key].allowed == doubt.allowed)
+          cancels[doubt.key].allowed--;
+        return;
+      end
+      if (doubt.rekilled) begin
+        if (visit_first && cancels[doubt.key].required < doubt.base + 2)
+          cancels[doubt.key].required = doubt.base + 2;
+        else if (!visit_first && cancels[doubt.key].allowed > doubt.base + 1)
+          cancels[doubt.key].allowed = doubt.base + 1;
         return;
       end
       if (cancels[doubt.key].allowed != doubt.allowed || cancels[doubt.key].required != doubt.required)
@@ -2820,6 +3040,14 @@ package erd_model_pkg;
                                         int unsigned row, int unsigned way);
       // A replay of the command keeps the one already open and settles nothing twice.
       if (replaying && !(access_open && access_accepted == cycle)) return;
+
+      // Place the last command's slot before its record is reused. Its windows ended before its
+      // response, so the reports seen so far are enough. Its response timing is left unchecked
+      // here, as it was when the next command came this early.
+      if (!replaying && access_answered) begin
+        string complaint;
+        void'(judge_access(cycle, complaint));
+      end
       if (!replaying) last_write_settles = 1'b1;
       access_call = this_call();
       access_open = 1'b1;
@@ -2900,6 +3128,8 @@ package erd_model_pkg;
       // Lap of the WRITE
       if (access_lap) begin
         int unsigned laps = st.walk_laps;
+        for (int i = int'(lap_grants.size()) - 1; i >= 0; i--)
+        if (lap_grants[i].write && lap_grants[i].number == access_call) lap_grants.delete(i);
         undo_lap(st);
         foreach (branches[i]) if (branches[i].first_call > access_call) undo_lap(branches[i].state);
         if (cp_valid && cp_first_call > access_call) undo_lap(cp_state);

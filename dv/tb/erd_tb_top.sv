@@ -329,6 +329,8 @@ module erd_tb_top;
   `include "refused_write_commit.svh"
   `include "walk_clear_rekill.svh"
   `include "walk_write_settle.svh"
+  `include "walk_rekill_doubt.svh"
+  `include "walk_clear_visits.svh"
   `include "audit_clamp.svh"
   `include "bucket_disabled.svh"
   `include "lifecycle_edges.svh"

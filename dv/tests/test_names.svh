@@ -34,6 +34,8 @@
 `ERD_TEST(walk_write_passed)
 `ERD_TEST(walk_clear_rekill)
 `ERD_TEST(walk_write_settle)
+`ERD_TEST(walk_rekill_doubt)
+`ERD_TEST(walk_clear_visits)
 `ERD_TEST(audit_clamp)
 `ERD_TEST(refused_write_commit)
 `ERD_TEST(bucket_disabled)
