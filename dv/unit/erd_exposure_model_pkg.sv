@@ -49,6 +49,12 @@ package erd_exposure_model_pkg;
     return a > b ? a : b;
   endfunction
 
+  // A position limit past the range of net counts as the range's end
+  function automatic longint limit_in_range(input logic [POSITION_WIDTH-1:0] limit,
+                                            input longint most);
+    return longint'(limit) > most ? most : longint'(limit);
+  endfunction
+
   // Worst case on one side, in 48-bit two's complement as the audit record carries it.
   function automatic logic signed [POSITION_WIDTH-1:0] worst_case(input position_entry_t position,
                                                                   input bit sell);
@@ -561,10 +567,10 @@ package erd_exposure_model_pkg;
                 instruments[instrument].short_sell_restricted[accounts[account].account_class] &&
                 longint'(position.open_sell) + result.delta_quantity - net > 0;
             result.flags.short_limit = longint'(position.open_sell) + result.delta_quantity - net >
-                longint'(accounts[account].short_limit);
+                limit_in_range(accounts[account].short_limit, 64'sd1 <<< 47);
           end else begin
             result.flags.long_limit = net + longint'(position.open_buy) + result.delta_quantity >
-                longint'(accounts[account].long_limit);
+                limit_in_range(accounts[account].long_limit, (64'sd1 <<< 47) - 1);
           end
         end
         if (result.check_credit) begin
