@@ -8,6 +8,13 @@ model written from the specification predicts every verdict, egress record, audi
 The scoreboard compares them as they appear. Bound checker modules in ``dv/checkers`` hold the
 concurrent assertions of every unit and run in every test.
 
+The scoreboard also checks the ready and hold rules of the AXI4-Lite port in every test:
+
+- ``awready`` and ``wready`` are low from their own handshake to the b handshake and high in the
+  cycle after it,
+- ``arready`` is low from its handshake until the read data is taken,
+- a write response or read data held without ready keeps its value.
+
 A test is a task selected with ``+TEST=<name>``. The suite is the list in ``dv/tests/test_list``, and
 ``make top-test`` runs it on the test build (``ERD_SIZE_SMALL``). Each line holds a test name, a
 seed, a cycle bound (``max_cycles``) and, for a run that fails on the design as it is, the mark
@@ -280,8 +287,7 @@ Tests
        high bits set, writes and reads started in one cycle, KILL_ACCOUNT written with indices at
        and past the account count and with bits above 15 set, and a READ with bit 4 of
        TABLE_COMMAND set. Seed 1 writes the even words of the map and seed 2 the odd ones.
-       Counters read during traffic must never go back, and the AXI4-Lite ready and response rules
-       of control_skew are checked throughout
+       Counters read during traffic must never go back
    * - reset_mid_access
      - Reset in a walk whose gate cancel waits on a stalled egress behind held orders and
        reports, in a drain of staged rows that are not loaded again, while a state-table READ
@@ -297,9 +303,7 @@ Tests
        right after the response. TABLE_STATUS read while a READ waits behind a report in every
        window (busy, and the read not held back by the command) and after its answer. The kill pin
        held across register clears and sets of the global bit, and one KILL_SESSION write that sets
-       some sessions and clears others. The test also checks the AXI4-Lite ready and response
-       rules: awready and wready low from their own handshake to the b handshake and high in the
-       cycle after it, arready low until the read data is taken, and a held response unchanged
+       some sessions and clears others
    * - bucket_reasons
      - A session bucket and an account bucket of one token per 64 ns meet one rejected order of
        every kind: each framing error, both bad fields, the disabled gate, every key, kill, static

@@ -22,6 +22,12 @@ module erd_tb_scoreboard
     input logic [BEAT_WIDTH-1:0] m_audit_tdata,
     input logic                  m_audit_tlast,
 
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
     input logic        s_axil_bvalid,
     input logic        s_axil_bready,
     input logic [ 1:0] s_axil_bresp,
@@ -73,6 +79,16 @@ module erd_tb_scoreboard
   int unsigned cancel_last_way;
   longint unsigned cancel_last_cycle;
   longint unsigned client_cancel_cycle[int unsigned];  // by set, last client cancel on egress
+  // AXI4-LITE HANDSHAKE STATE
+  bit axil_aw_busy;  // address taken, b handshake not yet seen
+  bit axil_w_busy;
+  bit axil_ar_busy;
+  bit axil_after_b;
+  bit axil_b_hold;  // bvalid without bready in the previous cycle
+  bit axil_r_hold;
+  logic [1:0] axil_b_held;
+  logic [33:0] axil_r_held;
+
   order_beat0_t order_heads[int unsigned];  // by order sequence number, for messages
   logic [REASON_WIDTH:0] verdict_log[int unsigned];  // {accept, reason} by sequence, for tests
 
@@ -100,6 +116,12 @@ module erd_tb_scoreboard
     audit_cancels_seen = 0;
     audit_unexplained_gaps = 0;
     gate_cancels_seen = 0;
+    axil_aw_busy = 1'b0;
+    axil_w_busy = 1'b0;
+    axil_ar_busy = 1'b0;
+    axil_after_b = 1'b0;
+    axil_b_hold = 1'b0;
+    axil_r_hold = 1'b0;
   endfunction
 
   function automatic string verdict_text(bit accept, logic [7:0] reason, logic [7:0] session,
@@ -719,6 +741,42 @@ module erd_tb_scoreboard
     end
   endfunction
 
+  // AXI4-LITE READY AND HOLD RULES
+  // awready and wready stay low from their own handshake to the b handshake and are high in the
+  // cycle after it. arready stays low from its handshake until the read data is taken. A response
+  // held without ready keeps its value.
+  function automatic void check_axil_rules();
+    if (axil_b_hold && !(s_axil_bvalid && s_axil_bresp === axil_b_held))
+      tb_error("write response changed or withdrawn before it was taken");
+    if (axil_r_hold && !(s_axil_rvalid && {s_axil_rresp, s_axil_rdata} === axil_r_held))
+      tb_error("read data changed or withdrawn before it was taken");
+    axil_b_hold = s_axil_bvalid && !s_axil_bready;
+    axil_b_held = s_axil_bresp;
+    axil_r_hold = s_axil_rvalid && !s_axil_rready;
+    axil_r_held = {s_axil_rresp, s_axil_rdata};
+
+    if (axil_after_b) begin
+      if (!s_axil_awready || !s_axil_wready)
+        tb_error($sformatf(
+                 "awready %0b and wready %0b in the cycle after the b handshake",
+                 s_axil_awready,
+                 s_axil_wready
+                 ));
+      axil_aw_busy = 1'b0;
+      axil_w_busy  = 1'b0;
+    end
+    if (axil_aw_busy && s_axil_awready)
+      tb_error("awready high before the write response was taken");
+    if (axil_w_busy && s_axil_wready) tb_error("wready high before the write response was taken");
+    if (axil_ar_busy && s_axil_arready && !(s_axil_rvalid && s_axil_rready))
+      tb_error("arready high before the read data was taken");
+    if (s_axil_rvalid && s_axil_rready) axil_ar_busy = 1'b0;
+    if (s_axil_awvalid && s_axil_awready) axil_aw_busy = 1'b1;
+    if (s_axil_wvalid && s_axil_wready) axil_w_busy = 1'b1;
+    if (s_axil_arvalid && s_axil_arready) axil_ar_busy = 1'b1;
+    axil_after_b = s_axil_bvalid && s_axil_bready;
+  endfunction
+
   // OUTPUTS IN RESET
   localparam int unsigned RESET_TAIL = 2;  // cycles after rst_n rises that still count as reset
   int unsigned reset_tail;
@@ -746,6 +804,7 @@ module erd_tb_scoreboard
         watch_audit();
         check_waiting_audit();
         watch_axil();
+        check_axil_rules();
       end
     end
 

@@ -126,10 +126,6 @@ task automatic test_control_skew();
   start_gate();
   start_of_day(8, 8, 4);
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'(SKEW_KILLED_ACCOUNT));
-  axil_watch_on = 1'b1;
-  fork
-    axil_watch();
-  join_none
   u_axil.response_ready_percent = 60;
 
   // KILL AND ENABLE EDGES WITH AW AND W APART
@@ -241,7 +237,6 @@ task automatic test_control_skew();
   end
   wait_status_clear(STATUS_WALKING);
 
-  axil_watch_on = 1'b0;
   drain();
   final_checks();
 endtask

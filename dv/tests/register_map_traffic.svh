@@ -23,64 +23,6 @@ function automatic logic [REG_ADDR_WIDTH-1:0] map_address(logic [REG_ADDR_WIDTH-
   return word | REG_ADDR_WIDTH'(index % 4);
 endfunction
 
-// AXI4-LITE READY AND RESPONSE RULES
-// awready and wready stay low from their own handshake to the b handshake and are high in the
-// cycle after it. arready stays low from its handshake until the read data is taken. A response
-// held without ready keeps its value.
-bit axil_watch_on;
-
-task automatic axil_watch();
-  bit aw_busy = 1'b0;
-  bit w_busy = 1'b0;
-  bit ar_busy = 1'b0;
-  bit after_b = 1'b0;
-  bit b_hold = 1'b0;
-  bit r_hold = 1'b0;
-  logic [1:0] b_held;
-  logic [33:0] r_held;
-  while (axil_watch_on) begin
-    @(posedge clk);
-    if (!rst_n || u_monitor.in_reset) begin
-      aw_busy = 1'b0;
-      w_busy = 1'b0;
-      ar_busy = 1'b0;
-      after_b = 1'b0;
-      b_hold = 1'b0;
-      r_hold = 1'b0;
-      continue;
-    end
-
-    if (b_hold && !(s_axil_bvalid && s_axil_bresp === b_held))
-      tb_error("write response changed or withdrawn before it was taken");
-    if (r_hold && !(s_axil_rvalid && {s_axil_rresp, s_axil_rdata} === r_held))
-      tb_error("read data changed or withdrawn before it was taken");
-    b_hold = s_axil_bvalid && !s_axil_bready;
-    b_held = s_axil_bresp;
-    r_hold = s_axil_rvalid && !s_axil_rready;
-    r_held = {s_axil_rresp, s_axil_rdata};
-
-    if (after_b) begin
-      if (!s_axil_awready || !s_axil_wready)
-        tb_error($sformatf(
-                 "awready %0b and wready %0b in the cycle after the b handshake",
-                 s_axil_awready,
-                 s_axil_wready
-                 ));
-      aw_busy = 1'b0;
-      w_busy  = 1'b0;
-    end
-    if (aw_busy && s_axil_awready) tb_error("awready high before the write response was taken");
-    if (w_busy && s_axil_wready) tb_error("wready high before the write response was taken");
-    if (ar_busy && s_axil_arready && !(s_axil_rvalid && s_axil_rready))
-      tb_error("arready high before the read data was taken");
-    if (s_axil_rvalid && s_axil_rready) ar_busy = 1'b0;
-    if (s_axil_awvalid && s_axil_awready) aw_busy = 1'b1;
-    if (s_axil_wvalid && s_axil_wready) w_busy = 1'b1;
-    if (s_axil_arvalid && s_axil_arready) ar_busy = 1'b1;
-    after_b = s_axil_bvalid && s_axil_bready;
-  end
-endtask
-
 task automatic map_traffic_background();
   while (!map_traffic_stop) begin
     void'(random_order());
@@ -143,10 +85,8 @@ task automatic test_register_map_traffic();
   u_axil.max_skew = 3;
   for (int unsigned code = 0; code < 8; code++) counters[code] = 0;
   map_traffic_stop = 1'b0;
-  axil_watch_on = 1'b1;
   fork
     map_traffic_background();
-    axil_watch();
   join_none
   wait_cycles(40);
 
@@ -278,7 +218,6 @@ task automatic test_register_map_traffic();
   reg_read_check(REG_TABLE_STATUS, 32'd0, "TABLE_STATUS after a READ with high command bits");
 
   map_traffic_stop = 1'b1;
-  axil_watch_on = 1'b0;
   u_axil.max_skew = 0;
   drain();
   wait_status_clear(STATUS_WALKING);
