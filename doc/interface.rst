@@ -496,8 +496,9 @@ A verdict carries only the highest-priority failing reason. A lower code has pri
 
 Codes 0x01 to 0x12 are static checks made on the configuration read for the order. Codes from 0x20
 are decided in the exposure loop on state that includes every earlier event. A replace is checked on
-its new terms for the static checks and on its delta for the loop checks, on the side of the entry it
-names. The position checks (0x26 to 0x28) apply to a replace only when its dQ is positive, and the
+its new terms for the static checks and on its delta for the loop checks. The static checks, the
+collar among them, use the side field of the replace itself, because they are made before the entry
+is read. The loop checks use the side of the entry it names. The position checks (0x26 to 0x28) apply to a replace only when its dQ is positive, and the
 credit checks (0x29 and 0x2A) only when its dR is positive.
 
 Static check arithmetic

@@ -329,6 +329,12 @@ Tests
        above among them. Egress stalls for 1 to 18 cycles from every phase, is ready every other
        cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed and reports are
        held back, so that the walker's gate cancels meet the stalls
+   * - replace_collar_side
+     - Replaces whose side field is the other side of their entry, priced one past and at the collar
+       bound of their own side and past the bound of the entry's side, in increments (3 above, 8
+       below) and in basis points (50 above, 200 below). Two more pass the collar only on their own
+       side and then break the long or short limit of the entry's side, which their own side would
+       not. The entries and positions are read back
 
 Requirements and coverage
 -------------------------
@@ -395,8 +401,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_orders_adjacent_one_position, cover_walker_visit_with_order, cover_access_with_order
    * - S9
      - Static reasons 0x03 to 0x12 and their priority, with the arithmetic of notional, tick, lot
-       and both collar forms
-     - static_checks, lifecycle_notional, lifecycle_keys
+       and both collar forms, a replace collared on its own side field
+     - static_checks, lifecycle_notional, lifecycle_keys, replace_collar_side
      - cover_reason_gate_disabled to cover_reason_collar
    * - S10
      - Open orders: duplicate, unknown order, cancel pending, replace pending, full set, replace

@@ -344,6 +344,7 @@ module erd_tb_top;
   `include "bucket_reasons.svh"
   `include "audit_fifo_depth.svh"
   `include "session_interleave.svh"
+  `include "rule_cases.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -440,6 +441,7 @@ module erd_tb_top;
     if (round_test_known(test_name)) known = 1'b1;
     if (coverage_test_known(test_name)) known = 1'b1;
     if (lifecycle_test_known(test_name)) known = 1'b1;
+    if (rule_test_known(test_name)) known = 1'b1;
     if (!known) begin
       tb_error($sformatf("no test named %s", test_name));
       finish_test();
@@ -779,6 +781,13 @@ module erd_tb_top;
     if (selected("session_interleave")) begin
       #0;
       test_session_interleave();
+      finish_test();
+    end
+
+  initial
+    if (rule_test_selected()) begin
+      #0;
+      run_rule_test();
       finish_test();
     end
 

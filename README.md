@@ -219,10 +219,6 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
-- The specification does not say which side a replace's collar is checked on when its side field
-  differs from the side of the entry it names. The static checks are made before the entry is read,
-  and the reference model takes the side field. No test depends on the choice, and lifecycle_limits
-  and lifecycle_keys keep such replaces inside both collars.
 - The specification does not say what a fill does to a net position that would pass the 48-bit
   signed range. Only about 2^15 overfills of 2^32 - 1 on one position, or a position row written
   through the table window, reach it, and no test does.
