@@ -610,6 +610,24 @@ The position table is a 4-way set-associative table keyed by (account, instrumen
 net position and the open buy and open sell quantities (48 bits each). A new order that finds no
 entry takes a free way, or is rejected with POSITION_SET_FULL.
 
+Net lies between -2^47 and 2^47 - 1, and open buy and open sell between 0 and 2^48 - 1. No
+event wraps them:
+
+- The position checks (0x26 to 0x28) use a long limit of at most 2^47 - 1 and a short limit of
+  at most 2^47. A larger limit in the account row is taken as that value, and the row keeps the
+  value written. An order that passes them therefore leaves open buy and open sell in range.
+- A fill that would take net past its range sets it to 2^47 - 1 or -2^47. Executed notional,
+  leaves and the overfill count take the whole fill as usual.
+- A report whose change would take open buy or open sell below 0 sets it to 0, and one that
+  would take it above 2^48 - 1 sets it to 2^48 - 1. Open buy and open sell are otherwise sums
+  of Q over at most 65,536 entries, so only rows written through the table window lead there.
+- Every event limits the values it leaves before the next event sees them, so an order that
+  follows such a report in the same window starts from the limited values.
+
+No flag or counter marks a limited value. Where no value was limited, every position equals
+accepted open quantity plus fills minus releases. A limited value differs from that sum by the
+amount cut off, and later events move it on from the limited value.
+
 Account state holds open notional and executed notional (96 bits each) and the account token bucket.
 Credit used is open notional plus executed notional.
 

@@ -233,9 +233,10 @@ Tests
        report in every window and once with the entry's gate cancel held in the stalled skid buffer
        at the clear, each with exactly one gate cancel for the entry
    * - audit_clamp
-     - Position rows written through the table window with a worst case at 2^47 - 1 and -2^47, then
-       orders, a fill and a cancel ack whose figures pass 2^47 - 1, each record checked by hand
-       against the saturated value as well as against the model
+     - Two orders placed on flat positions, then position rows written through the table window with
+       a worst case at 2^47 - 1 and -2^47, orders that the position limits reject there, an order
+       at -2^47, and a fill and a cancel ack of the first two orders whose figures pass 2^47 - 1,
+       each record checked by hand against the saturated value as well as against the model
    * - refused_write_commit
      - A state WRITE refused at full report load, its response held until an order of the next
        window has opened the model's checkpoint, and a COMMIT that rolls back to it, then a READ of
@@ -253,8 +254,8 @@ Tests
        side field), a cancel with the other side field, credit at and one past its limit against a
        replace of the filled leaves and a fill under a pending replace, a position set filled with
        two loop and static rejects on a fifth key first, freed by a cancel ack and by a fill to
-       flat, and positions written at the ends of the 48-bit range against limits that need a
-       49-bit sum. Each verdict is held against the case's own reason as well as the model's
+       flat, and positions written at the ends of the 48-bit range against limits above the net
+       range, which are read as its ends. Each verdict is held against the case's own reason as well as the model's
    * - lifecycle_notional
      - Prices at -2^39 and 2^39 - 1 with the largest multiplier, collar bounds in increments and in
        basis points that pass the ends of the price range, notionals of 2^64 - 2^40, 2^64 - 1 and
@@ -335,6 +336,13 @@ Tests
        below) and in basis points (50 above, 200 below). Two more pass the collar only on their own
        side and then break the long or short limit of the entry's side, which their own side would
        not. The entries and positions are read back
+   * - position_range
+     - Open orders placed on flat positions whose rows are then written near the ends of the 48-bit
+       range, with fills that take net past 2^47 - 1 and -2^47 (one an overfill) and up to exactly
+       2^47 - 1, a cancel ack that takes open buy below 0, and a replace ack that takes open sell
+       past 2^48 - 1. Each report is followed in its own window by an order that only the limited
+       value decides. Then orders up to and one past 2^47 - 1 and 2^47 under limits of 2^48 - 1,
+       and every position read back
 
 Requirements and coverage
 -------------------------
@@ -418,9 +426,10 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_cancel_ack, cover_unsolicited_cancel, cover_reject_new, cover_reject_replace,
        cover_reject_cancel, cover_report_unknown, cover_report_overfill
    * - S12
-     - Position and credit checks, short-sell restriction, position set full, notional saturation
+     - Position and credit checks, short-sell restriction, position set full, notional saturation,
+       positions limited to their range
      - exposure, short_sell, back_to_back, round_set_way, round_fill_replace_credit,
-       lifecycle_limits, lifecycle_notional, lifecycle_keys
+       lifecycle_limits, lifecycle_notional, lifecycle_keys, position_range
      - cover_reason_position_set_full, cover_reason_short_sell_restricted,
        cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
        cover_reason_credit_limit
@@ -460,7 +469,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk,
        cover_walk_end_after_gate_cancel
    * - S16
-     - Registers and counters, refused commands with SLVERR
+     - Registers and counters, refused commands with SLVERR, AXI4-Lite ready and hold rules
+       (scoreboard, every test)
      - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes,
        register_map_traffic
      - cover_write_refused

@@ -217,6 +217,32 @@ package erd_model_pkg;
     return worst[47:0];
   endfunction
 
+  // POSITION RANGE
+  localparam longint NET_MAX = (longint'(1) << 47) - 1;
+  localparam longint NET_MIN = -(longint'(1) << 47);
+  localparam longint OPEN_MAX = (longint'(1) << 48) - 1;
+
+  function automatic longint limit_net(longint net);
+    if (net > NET_MAX) return NET_MAX;
+    if (net < NET_MIN) return NET_MIN;
+    return net;
+  endfunction
+
+  function automatic longint limit_open(longint open);
+    if (open > OPEN_MAX) return OPEN_MAX;
+    if (open < 0) return 0;
+    return open;
+  endfunction
+
+  // A limit field above the net range is taken as its end.
+  function automatic longint long_limit_of(account_row_t row);
+    return longint'(row.long_limit) > NET_MAX ? NET_MAX : longint'(row.long_limit);
+  endfunction
+
+  function automatic longint short_limit_of(account_row_t row);
+    return longint'(row.short_limit) > -NET_MIN ? -NET_MIN : longint'(row.short_limit);
+  endfunction
+
   // Immutable once made, so state copies may share it.
   class erd_model_commit;
     longint unsigned accepted;
@@ -1540,8 +1566,9 @@ package erd_model_pkg;
       account_state_t state = account_state_of(account);
       if (find_position(account, instrument, index)) begin
         position_entry_t position = st.positions[index];
-        if (sell) position.open_sell = position.open_sell + delta_quantity[47:0];
-        else position.open_buy = position.open_buy + delta_quantity[47:0];
+        if (sell)
+          position.open_sell = 48'(limit_open(longint'(position.open_sell) + delta_quantity));
+        else position.open_buy = 48'(limit_open(longint'(position.open_buy) + delta_quantity));
         st.positions[index] = position;
         free_position_if_empty(index);
       end else if (delta_quantity != 0) begin
@@ -1795,12 +1822,12 @@ package erd_model_pkg;
               longint'(open_sell) + quantity_step - net > 0) begin
             reason = REASON_SHORT_SELL_RESTRICTED;
           end else if (check_position && !exposure_sell &&
-                       net + longint'(open_buy) + quantity_step > longint'(account_row.long_limit))
+                       net + longint'(open_buy) + quantity_step > long_limit_of(account_row))
           begin
             reason = REASON_LONG_LIMIT;
           end else if (check_position && exposure_sell &&
-                       longint'(open_sell) + quantity_step - net >
-                       longint'(account_row.short_limit)) begin
+                       longint'(open_sell) + quantity_step - net > short_limit_of(account_row))
+          begin
             reason = REASON_SHORT_LIMIT;
           end else if (check_credit && credit >= NOTIONAL_RANGE) begin
             reason = REASON_CREDIT_OVERFLOW;
@@ -2099,14 +2126,17 @@ package erd_model_pkg;
       if (find_position(entry.account, entry.instrument, position_index)) begin
         position_entry_t position = st.positions[position_index];
         longint net = longint'($signed(position.net));
-        net = entry.side ? net - longint'(fill) : net + longint'(fill);
-        position.net = net[47:0];
+        longint moved = entry.side ? net - longint'(fill) : net + longint'(fill);
+        position.net = 48'(limit_net(moved));
         st.positions[position_index] = position;
+        // The ledger takes the step the net made, so a saturated fill leaves the two equal.
+        if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
+        st.fill_net[position_key] += limit_net(moved) - net;
       end else begin
         count_error("fill without a position entry");
+        if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
+        st.fill_net[position_key] += entry.side ? -longint'(fill) : longint'(fill);
       end
-      if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
-      st.fill_net[position_key] += entry.side ? -longint'(fill) : longint'(fill);
       executed = {32'b0, state.executed_notional} + fill * magnitude(fields.price) * multiplier;
       state.executed_notional = saturate_notional(executed) [95:0];
       st.account_state[entry.account] = state;
@@ -3229,10 +3259,10 @@ package erd_model_pkg;
         count_error("accepted an order above its quantity or notional limit");
       end
       if (is_new || delta_quantity != '0) begin
-        if (!exposure_sell && net + longint'(open_buy) > longint'(account_row.long_limit)) begin
+        if (!exposure_sell && net + longint'(open_buy) > long_limit_of(account_row)) begin
           count_error("accepted an order past the long limit");
         end
-        if (exposure_sell && longint'(open_sell) - net > longint'(account_row.short_limit)) begin
+        if (exposure_sell && longint'(open_sell) - net > short_limit_of(account_row)) begin
           count_error("accepted an order past the short limit");
         end
         if (exposure_sell && instrument_row.short_sell_restricted[account_row.account_class] &&

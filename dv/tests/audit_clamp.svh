@@ -56,7 +56,8 @@ endtask
 
 // Worst-case positions beyond the 48-bit audit field come only from position rows written through
 // the table window. Both figures of every record must saturate at 2^47 - 1, and a figure of
-// exactly -2^47 must pass unchanged.
+// exactly -2^47 must pass unchanged. No order can be accepted past 2^47 - 1, so the two orders that
+// the reports name are placed on flat positions before the rows are written.
 task automatic test_audit_clamp();
   account_row_t account;
   int unsigned long_set;
@@ -65,6 +66,8 @@ task automatic test_audit_clamp();
   logic [63:0] long_id = 64'd91000;
   logic [63:0] short_id = 64'd91001;
   logic [63:0] bottom_id = 64'd91002;
+  logic [63:0] long_reject_id = 64'd91003;
+  logic [63:0] short_reject_id = 64'd91004;
   clamp_expect_t expected[$];
   bit found;
 
@@ -79,6 +82,12 @@ task automatic test_audit_clamp();
   account_config[CLAMP_ACCOUNT] = account;
   table_stage_ok(TABLE_ACCOUNT, CLAMP_ACCOUNT, image_t'(account));
   commit_and_drain();
+  void'(send_new(0, CLAMP_ACCOUNT, CLAMP_LONG_INSTRUMENT, 1'b0, long_id,
+                 good_price(CLAMP_LONG_INSTRUMENT), good_quantity(CLAMP_LONG_INSTRUMENT, 1)));
+  void'(send_new(0, CLAMP_ACCOUNT, CLAMP_SHORT_INSTRUMENT, 1'b1, short_id,
+                 good_price(CLAMP_SHORT_INSTRUMENT), good_quantity(CLAMP_SHORT_INSTRUMENT, 1)));
+  wait_sources_idle();
+  wait_cycles(4 * PHASES);
   set_enable(1'b0);
   wait_cycles(4 * PHASES);
   long_set = int'(position_set_hash(16'(CLAMP_ACCOUNT), 16'(CLAMP_LONG_INSTRUMENT)));
@@ -90,14 +99,14 @@ task automatic test_audit_clamp();
   wait_cycles(4 * PHASES);
 
   // ORDERS
-  // The long position's worst case is exactly 2^47 - 1 before the first order and one past it
-  // after. The short position's sell side starts 50 past it, and its buy side is -2^47.
-  void'(send_new(0, CLAMP_ACCOUNT, CLAMP_LONG_INSTRUMENT, 1'b0, long_id,
+  // The long position's worst case is exactly 2^47 - 1, so a buy is rejected by the long limit. The
+  // short position's sell side starts 50 past it, and its buy side is -2^47.
+  void'(send_new(0, CLAMP_ACCOUNT, CLAMP_LONG_INSTRUMENT, 1'b0, long_reject_id,
                  good_price(CLAMP_LONG_INSTRUMENT), good_quantity(CLAMP_LONG_INSTRUMENT, 1)));
-  expected.push_back('{long_id, 1'b0, CLAMP_TOP, CLAMP_TOP});
-  void'(send_new(0, CLAMP_ACCOUNT, CLAMP_SHORT_INSTRUMENT, 1'b1, short_id,
+  expected.push_back('{long_reject_id, 1'b0, CLAMP_TOP, CLAMP_TOP});
+  void'(send_new(0, CLAMP_ACCOUNT, CLAMP_SHORT_INSTRUMENT, 1'b1, short_reject_id,
                  good_price(CLAMP_SHORT_INSTRUMENT), good_quantity(CLAMP_SHORT_INSTRUMENT, 1)));
-  expected.push_back('{short_id, 1'b0, CLAMP_TOP, CLAMP_TOP});
+  expected.push_back('{short_reject_id, 1'b0, CLAMP_TOP, CLAMP_TOP});
   void'(send_new(0, CLAMP_ACCOUNT, CLAMP_SHORT_INSTRUMENT, 1'b0, bottom_id,
                  good_price(CLAMP_SHORT_INSTRUMENT), good_quantity(CLAMP_SHORT_INSTRUMENT, 1)));
   expected.push_back('{bottom_id, 1'b0, CLAMP_BOTTOM, CLAMP_BOTTOM + 48'(

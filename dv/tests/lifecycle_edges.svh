@@ -329,7 +329,8 @@ task automatic test_lifecycle_limits();
       life_flip_case(arrangement, 1'(side), LIFE_FLIP_ACCOUNTS[arrangement], 1 + side);
 
   // THE ENDS OF THE 48-BIT RANGE
-  // Positions are written through the table window, so the sums need 49 bits.
+  // Positions are written through the table window, so the sums need 49 bits. The limits of
+  // accounts 4 and 5 lie above the net range and are read as 2^47 - 1 long and 2^47 short.
   set_enable(1'b0);
   wait_cycles(4 * PHASES);
   ways.delete();
@@ -351,20 +352,20 @@ task automatic test_lifecycle_limits();
   wait_cycles(4 * PHASES);
   life_new(0, 4, 2, 1'b0, life_id(), ROUND_PRICE, 32'd12, REASON_LONG_LIMIT,
            "buy of 12 on net 2^47 - 1, long limit 2^47 + 10");
-  life_new(0, 4, 2, 1'b0, life_id(), ROUND_PRICE, 32'd11, REASON_NONE,
-           "buy of 11 on net 2^47 - 1, at the long limit 2^47 + 10");
+  life_new(0, 4, 2, 1'b0, life_id(), ROUND_PRICE, 32'd11, REASON_LONG_LIMIT,
+           "buy of 11 on net 2^47 - 1, long limit 2^47 + 10 read as 2^47 - 1");
   life_new(0, 4, 2, 1'b0, life_id(), ROUND_PRICE, 32'd1, REASON_LONG_LIMIT,
-           "buy of 1 past the long limit 2^47 + 10");
+           "buy of 1 on net 2^47 - 1, past the long limit read as 2^47 - 1");
   life_new(0, 4, 3, 1'b1, life_id(), ROUND_PRICE, 32'd6, REASON_SHORT_LIMIT,
            "sale of 6 on net -2^47, short limit 2^47 + 5");
-  life_new(0, 4, 3, 1'b1, life_id(), ROUND_PRICE, 32'd5, REASON_NONE,
-           "sale of 5 on net -2^47, at the short limit 2^47 + 5");
+  life_new(0, 4, 3, 1'b1, life_id(), ROUND_PRICE, 32'd5, REASON_SHORT_LIMIT,
+           "sale of 5 on net -2^47, short limit 2^47 + 5 read as 2^47");
   life_new(0, 4, 3, 1'b1, life_id(), ROUND_PRICE, 32'd1, REASON_SHORT_LIMIT,
-           "sale of 1 past the short limit 2^47 + 5");
+           "sale of 1 on net -2^47, past the short limit read as 2^47");
   life_new(0, 5, 2, 1'b0, life_id(), ROUND_PRICE, 32'd1, REASON_LONG_LIMIT,
-           "buy of 1 on a long figure of 2^48 - 1, at the long limit 2^48 - 1");
+           "buy of 1 on a long figure of 2^48 - 1, long limit 2^48 - 1");
   life_new(0, 5, 3, 1'b1, life_id(), ROUND_PRICE, 32'd1, REASON_SHORT_LIMIT,
-           "sale of 1 on a short figure of 2^48 - 1, at the short limit 2^48 - 1");
+           "sale of 1 on a short figure of 2^48 - 1, short limit 2^48 - 1");
   life_new(0, 5, 3, 1'b0, life_id(), ROUND_PRICE, 32'hffff_ffff, REASON_NONE,
            "buy of 2^32 - 1 on net -2^47");
   life_new(0, 5, 2, 1'b1, life_id(), ROUND_PRICE, 32'hffff_ffff, REASON_NONE,

@@ -1,4 +1,4 @@
-localparam string RULE_TESTS[1] = '{"replace_collar_side"};
+localparam string RULE_TESTS[2] = '{"replace_collar_side", "position_range"};
 
 function automatic bit rule_test_known(string name);
   foreach (RULE_TESTS[index]) if (RULE_TESTS[index] == name) return 1'b1;
@@ -16,6 +16,7 @@ task automatic run_rule_test();
   void'($value$plusargs("TEST=%s", requested));
   case (requested)
     "replace_collar_side": test_replace_collar_side();
+    "position_range": test_position_range();
     default: ;
   endcase
 endtask
@@ -120,6 +121,142 @@ task automatic test_replace_collar_side();
   foreach (ids[index]) round_read_order(ROUND_SESSION, ids[index], "replace with the other side");
   round_read_position(SIDE_LIMIT_ACCOUNT, SIDE_STEP_INSTRUMENT, "limit account, step collar");
   round_read_position(SIDE_LIMIT_ACCOUNT, SIDE_BPS_INSTRUMENT, "limit account, bps collar");
+  round_close_all();
+  round_finish();
+endtask
+
+// POSITION RANGE
+// Every key of the test has an empty position set of its own, so its row is way 0. The account's
+// limits of 2^48 - 1 are read as 2^47 - 1 long and 2^47 short.
+localparam int unsigned RANGE_ACCOUNT = 1;
+localparam int unsigned RANGE_KEYS = 8;
+localparam logic [47:0] RANGE_NET_TOP = 48'h7fff_ffff_ffff;
+localparam logic [47:0] RANGE_NET_BOTTOM = 48'h8000_0000_0000;
+localparam logic [47:0] RANGE_OPEN_TOP = 48'hffff_ffff_ffff;
+
+int unsigned range_instruments[RANGE_KEYS];
+
+task automatic range_pick_instruments();
+  bit used[int unsigned];
+  int unsigned instrument;
+  int unsigned set;
+  instrument = 1;
+  for (int unsigned key = 0; key < RANGE_KEYS; key++) begin
+    set = erd_model_pkg::position_set_of(16'(RANGE_ACCOUNT), 16'(instrument));
+    while (used.exists(set)) begin
+      instrument++;
+      set = erd_model_pkg::position_set_of(16'(RANGE_ACCOUNT), 16'(instrument));
+    end
+    used[set] = 1'b1;
+    range_instruments[key] = instrument;
+    round_instrument(instrument);
+    instrument++;
+  end
+endtask
+
+// A report, and an order of the same position later in the same window, which must see the
+// limited values that the report left.
+task automatic range_report_then_order(logic [7:0] report_type, logic [7:0] request,
+                                       int unsigned key, logic [63:0] id, logic [31:0] fill,
+                                       bit sell, logic [31:0] quantity, logic [7:0] reason,
+                                       string what);
+  longint unsigned window_start;
+  longint unsigned report_cycle;
+  longint unsigned order_cycle;
+  int report_tag;
+  int order_tag;
+
+  @(posedge clk);
+  window_start = round_window_at(8);
+  round_cycles(ROUND_REPORT_FIRST, window_start, report_cycle, order_cycle);
+  report_tag = round_report(report_type, request, RANGE_ACCOUNT, range_instruments[key], id, fill,
+                            report_cycle);
+  order_tag = round_new(RANGE_ACCOUNT, range_instruments[key], sell, round_fresh_id(), quantity,
+                        order_cycle);
+  round_expect(order_tag, reason, what);
+  round_check_taken(order_tag, report_tag, order_cycle, report_cycle, what);
+  round_quiet();
+endtask
+
+task automatic test_position_range();
+  logic [63:0] ids[RANGE_KEYS];
+
+  start_gate();
+  start_of_day(4, 4, 2);
+  round_configure_begin();
+  round_account(RANGE_ACCOUNT, RANGE_OPEN_TOP, ROUND_NO_CREDIT_LIMIT);
+  range_pick_instruments();
+  round_configure_end();
+
+  // ENTRIES ON FLAT POSITIONS
+  foreach (ids[key]) ids[key] = round_fresh_id();
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[0], 1'b0, ids[0], 32'd10), REASON_NONE,
+               "buy of 10 to fill past the top");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[1], 1'b1, ids[1], 32'd10), REASON_NONE,
+               "sale of 10 to fill past the bottom");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[2], 1'b0, ids[2], 32'd10), REASON_NONE,
+               "buy of 10 to fill up to the top");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[3], 1'b0, ids[3], 32'd10), REASON_NONE,
+               "buy of 10 to release below 0");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[4], 1'b1, ids[4], 32'd10), REASON_NONE,
+               "sale of 10 to ack above 2^48 - 1");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[5], 1'b1, ids[5], 32'd10), REASON_NONE,
+               "sale of 10 to overfill past the bottom");
+  round_quiet();
+  round_expect(round_replace(RANGE_ACCOUNT, range_instruments[4], 1'b1, ids[4], 32'd12),
+               REASON_NONE, "replace of the sale up to 12");
+  round_quiet();
+
+  // ROWS NEAR THE ENDS OF THE RANGE
+  round_configure_begin();
+  life_write_position(RANGE_ACCOUNT, range_instruments[0], 0, RANGE_NET_TOP - 48'd4, 48'd10, 48'd0);
+  life_write_position(RANGE_ACCOUNT, range_instruments[1], 0, RANGE_NET_BOTTOM + 48'd3, 48'd0,
+                      48'd10);
+  life_write_position(RANGE_ACCOUNT, range_instruments[2], 0, RANGE_NET_TOP - 48'd10, 48'd10,
+                      48'd0);
+  life_write_position(RANGE_ACCOUNT, range_instruments[3], 0, 48'd7, 48'd4, 48'd0);
+  life_write_position(RANGE_ACCOUNT, range_instruments[4], 0, 48'd0, 48'd0, RANGE_OPEN_TOP - 48'd2);
+  life_write_position(RANGE_ACCOUNT, range_instruments[5], 0, RANGE_NET_BOTTOM + 48'd30, 48'd0,
+                      48'd10);
+  life_write_position(RANGE_ACCOUNT, range_instruments[6], 0, RANGE_NET_TOP - 48'd9, 48'd0, 48'd0);
+  life_write_position(RANGE_ACCOUNT, range_instruments[7], 0, RANGE_NET_BOTTOM + 48'd10, 48'd0,
+                      48'd0);
+  round_configure_end();
+
+  // REPORTS ACROSS THE ENDS, EACH FOLLOWED IN ITS WINDOW BY AN ORDER
+  // With a wrapped value in place of the limited one, each order would take the other verdict.
+  range_report_then_order(REPORT_FULL_FILL, ORDER_NEW, 0, ids[0], 32'd10, 1'b0, 32'd1,
+                          REASON_LONG_LIMIT, "fill of 10 on net 2^47 - 5, then a buy of 1");
+  range_report_then_order(REPORT_FULL_FILL, ORDER_NEW, 1, ids[1], 32'd10, 1'b1, 32'd1,
+                          REASON_SHORT_LIMIT, "fill of 10 on net -2^47 + 3, then a sale of 1");
+  void'(round_report(REPORT_PARTIAL_FILL, ORDER_NEW, RANGE_ACCOUNT, range_instruments[2], ids[2],
+                     32'd4));
+  round_quiet();
+  range_report_then_order(REPORT_FULL_FILL, ORDER_NEW, 2, ids[2], 32'd6, 1'b0, 32'd1,
+                          REASON_LONG_LIMIT, "fill of 6 up to net 2^47 - 1, then a buy of 1");
+  range_report_then_order(REPORT_CANCEL_ACK, ORDER_CANCEL, 3, ids[3], 32'd0, 1'b0, 32'd1,
+                          REASON_NONE, "release of 10 from open buy 4, then a buy of 1");
+  range_report_then_order(REPORT_ACK, ORDER_REPLACE, 4, ids[4], 32'd20, 1'b1, 32'd1,
+                          REASON_SHORT_LIMIT,
+                          "replace ack of 20 on open sell 2^48 - 3, then a sale of 1");
+  range_report_then_order(REPORT_FULL_FILL, ORDER_NEW, 5, ids[5], 32'd50, 1'b1, 32'd1,
+                          REASON_SHORT_LIMIT, "overfill of 50 on net -2^47 + 30, then a sale of 1");
+
+  // LIMITS ABOVE THE NET RANGE
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[6], 1'b0, round_fresh_id(), 32'd9),
+               REASON_NONE, "buy of 9 on net 2^47 - 10, up to 2^47 - 1");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[6], 1'b0, round_fresh_id(), 32'd1),
+               REASON_LONG_LIMIT, "buy of 1 past 2^47 - 1 under a long limit of 2^48 - 1");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[7], 1'b1, round_fresh_id(), 32'd10),
+               REASON_NONE, "sale of 10 on net -2^47 + 10, up to 2^47");
+  round_expect(round_new(RANGE_ACCOUNT, range_instruments[7], 1'b1, round_fresh_id(), 32'd1),
+               REASON_SHORT_LIMIT, "sale of 1 past 2^47 under a short limit of 2^48 - 1");
+
+  // READ-BACK
+  round_settle();
+  for (int unsigned key = 0; key < RANGE_KEYS; key++)
+    round_read_position(RANGE_ACCOUNT, range_instruments[key], $sformatf("position key %0d", key));
+  round_read_account(RANGE_ACCOUNT, "range account");
   round_close_all();
   round_finish();
 endtask

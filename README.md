@@ -219,9 +219,12 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
-- The specification does not say what a fill does to a net position that would pass the 48-bit
-  signed range. Only about 2^15 overfills of 2^32 - 1 on one position, or a position row written
-  through the table window, reach it, and no test does.
+- The gate does not yet keep positions in their range as doc/interface.rst requires. It takes a
+  long or short limit above 2^47 - 1 or 2^47 as written, wraps a net position that a fill takes
+  past 2^47 - 1 or -2^47, and wraps open buy and open sell past 0 and 2^48 - 1. position_range
+  fails on all three, and lifecycle_limits and audit_clamp fail on the limits, so their rows are
+  marked known. Only rows written through the table window, or about 2^15 overfills of 2^32 - 1
+  on one position, lead to a wrap.
 - doc/interface.rst does not say which value an AXI4-Lite read returns when it meets a write of
   the same register. In a seed 1 run of register_map_traffic the gate returned the old value of a
   TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
