@@ -916,6 +916,50 @@ Counters are 32 bits, wrap, and are cleared only by reset.
      - account state
      - state
 
+The read and write channels are independent, so a read can meet a write of the same register. Let
+ta be the cycle of the ar handshake, tw the cycle in which the write is accepted (the later of the aw
+and w handshakes) and tb the first cycle in which ``bvalid`` is high for that write. A read returns
+the register as it stands in cycle ta + 1, and ``rvalid`` rises in cycle ta + 2 (ta + 3 for the
+counter addresses 0x400 to 0x530). A write of any register other than COMMIT and TABLE_COMMAND
+takes effect at the end of cycle tw + 1, and its tb is tw + 2.
+
+.. list-table:: A read meeting a write of the same register
+   :header-rows: 1
+
+   * - Register
+     - Read returns the written value or result when
+     - Otherwise the read returns
+   * - CONTROL, KILL_ACCOUNT_INDEX, TABLE_SELECT, TABLE_ROW, REF_MAX_AGE_LO and _HI,
+       SESSION_CONFIG, TABLE_DATA (written over AXI4-Lite)
+     - ta >= tw + 1
+     - the value before the write
+   * - KILL_GLOBAL, KILL_SESSION, KILL_ACCOUNT
+     - ta >= tw + 1
+     - the bits before the write
+   * - TABLE_DATA after a READ command that completes with OKAY
+     - ta >= tb - 1
+     - the image before the command
+   * - TABLE_STATUS after a TABLE_COMMAND write
+     - ta >= tb - 1, with busy 0 and error 1 exactly when ``bresp`` was SLVERR
+     - busy 0 and the previous error for ta <= tw, busy 1 and error 0 for tw + 1 <= ta <= tb - 2
+   * - EPOCH, STATUS.open_bank and STATUS.draining after a COMMIT that is not refused
+     - ta >= B - 1, where B is the boundary of Shadow commit and staging and tb = B
+     - the values before the commit
+   * - ID, COMMIT, TABLE_COMMAND, counters
+     - no write changes what they read
+     - ID 0x45524450, COMMIT and TABLE_COMMAND 0, each counter its count
+
+A read accepted in the same cycle as a write (ta = tw) therefore returns the old value, and a read
+accepted one cycle later (ta = tw + 1) returns the new one. Note also:
+
+- A shadow register reads back the shadow copy, which a COMMIT leaves as it is.
+- A refused or failed READ, every WRITE and every STAGE leave TABLE_DATA unchanged. Because the port
+  takes one write at a time, no TABLE_DATA write can meet a running command.
+- The interval tw + 1 to tb - 2 is empty for a command refused at once, because its tb is tw + 2.
+- KILL_GLOBAL reads 1 while the kill pin holds the global bit, whatever was written (see Kill). A
+  KILL_ACCOUNT write with an out-of-range index changes nothing.
+- A counter read returns the count held in cycle ta + 1. Writes to counters are ignored.
+
 Shadow commit and staging
 -------------------------
 
@@ -1191,3 +1235,4 @@ Where requests meet
   lap in the cycle in which it takes its report slot, and every visit of that lap sees the written row
   (see Kill).
 - A configuration WRITE during traffic is refused, so it never meets an order.
+- An AXI4-Lite read and a write of the same register: see Configuration registers.

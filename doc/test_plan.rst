@@ -343,6 +343,12 @@ Tests
        past 2^48 - 1. Each report is followed in its own window by an order that only the limited
        value decides. Then orders up to and one past 2^47 - 1 and 2^47 under limits of 2^48 - 1,
        and every position read back
+   * - read_meets_write
+     - A read of each directly written register (TABLE_DATA, TABLE_ROW, TABLE_SELECT,
+       REF_MAX_AGE_LO, a session rate, CONTROL, KILL_SESSION, KILL_GLOBAL, KILL_ACCOUNT_INDEX)
+       taken one cycle before, in the cycle of, and one and two cycles after the acceptance of a
+       write of it, and a read of KILL_ACCOUNT around a write of the index. Each value is checked
+       against the old or new value by the test as well as against the model
 
 Requirements and coverage
 -------------------------
@@ -472,7 +478,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - Registers and counters, refused commands with SLVERR, AXI4-Lite ready and hold rules
        (scoreboard, every test)
      - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes,
-       register_map_traffic
+       register_map_traffic, read_meets_write
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary for orders and reports (a report's multiplier from the

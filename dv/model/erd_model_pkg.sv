@@ -284,6 +284,8 @@ package erd_model_pkg;
     longint unsigned last_kill_effective;
     bit [31:0] kill_account_index;
     longint unsigned register_write[bit [11:0]];
+    bit [31:0] register_before[bit [11:0]];  // read value in the cycle of the last write
+    bit register_before_exact[bit [11:0]];
 
     // CONFIGURATION
     session_config_t shadow_session[SESSIONS];
@@ -2568,6 +2570,11 @@ package erd_model_pkg;
     protected function bit [1:0] do_write(longint unsigned cycle, bit [11:0] address,
                                           bit [31:0] data);
       bit [11:0] word = {address[11:2], 2'b00};
+      bit [31:0] previous;
+      bit previous_exact;
+      do_read(cycle, word, previous, previous_exact);
+      st.register_before[word] = previous;
+      st.register_before_exact[word] = previous_exact;
       last_write_exact = 1'b1;
       st.register_write[word] = cycle;
 
@@ -3065,11 +3072,6 @@ package erd_model_pkg;
       return 1'b0;
     endfunction
 
-    protected function bit written_recently(bit [11:0] word, longint unsigned cycle,
-                                            longint unsigned settle);
-      return st.register_write.exists(word) && cycle < st.register_write[word] + settle;
-    endfunction
-
     protected function bit kill_settled(longint unsigned cycle);
       if (st.changes.size() > 0) begin
         foreach (st.changes[i]) if (st.changes[i].kind != CHANGE_ENABLE) return 1'b0;
@@ -3089,7 +3091,6 @@ package erd_model_pkg;
         data = GATE_ID;
       end else if (word == REG_CONTROL) begin
         data[CONTROL_ENABLE] = st.control_enable;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_STATUS) begin
         drain_e drain = drain_state(cycle);
         data[STATUS_INIT_DONE] = st.init_done;
@@ -3109,23 +3110,19 @@ package erd_model_pkg;
         exact = kill_settled(cycle);
       end else if (word == REG_KILL_ACCOUNT_INDEX) begin
         data  = st.kill_account_index;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_KILL_ACCOUNT) begin
-        data[0] = st.kill_account.exists(st.kill_account_index);
-        exact = kill_settled(cycle) && !written_recently(REG_KILL_ACCOUNT_INDEX, cycle,
-                                                         REGISTER_SETTLE);
+        bit [31:0] index = written_now(REG_KILL_ACCOUNT_INDEX, cycle) ?
+            st.register_before[REG_KILL_ACCOUNT_INDEX] : st.kill_account_index;
+        data[0] = st.kill_account.exists(index);
+        exact = kill_settled(cycle);
       end else if (word == REG_REF_MAX_AGE_LO) begin
         data  = st.shadow_max_age[31:0];
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_REF_MAX_AGE_HI) begin
         data  = st.shadow_max_age[63:32];
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_SELECT) begin
         data  = st.table_select;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_ROW) begin
         data  = st.table_row;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_STATUS) begin
         data[TABLE_STATUS_ERROR] = st.table_error;
         exact = st.table_error_exact && !access_open &&
@@ -3134,7 +3131,6 @@ package erd_model_pkg;
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         data = st.table_data[index];
         exact = st.table_data_exact[index] && !access_open &&
-            !written_recently(word, cycle, REGISTER_SETTLE) &&
             !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
       end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
                    SESSION_CONFIG_STRIDE) begin
@@ -3143,7 +3139,6 @@ package erd_model_pkg;
         if (offset == SESSION_CONFIG_ENABLE) data[0] = st.shadow_session[session].enabled;
         else if (offset == SESSION_CONFIG_RATE) data = st.shadow_session[session].rate;
         else if (offset == SESSION_CONFIG_BURST) data[15:0] = st.shadow_session[session].burst;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word >= REG_REASON_COUNT && word < REG_REASON_COUNT + 4 * REASON_COUNTERS) begin
         data  = st.reason_counter[(word-REG_REASON_COUNT)/4];
         exact = !traffic_near(cycle);
@@ -3166,6 +3161,26 @@ package erd_model_pkg;
         data  = st.malformed_counter;
         exact = !traffic_near(cycle);
       end
+
+      // A read taken in the cycle of a write of the same register returns the value before it.
+      if (holds_write(word) && written_now(word, cycle)) begin
+        data  = st.register_before[word];
+        exact = st.register_before_exact[word];
+      end
+    endfunction
+
+    protected function bit written_now(bit [11:0] word, longint unsigned cycle);
+      return st.register_write.exists(word) && st.register_write[word] == cycle;
+    endfunction
+
+    protected function bit holds_write(bit [11:0] word);
+      if (word inside {REG_CONTROL, REG_KILL_GLOBAL, REG_KILL_SESSION, REG_KILL_ACCOUNT_INDEX,
+                       REG_KILL_ACCOUNT, REG_REF_MAX_AGE_LO, REG_REF_MAX_AGE_HI, REG_TABLE_SELECT,
+                       REG_TABLE_ROW})
+        return 1'b1;
+      if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) return 1'b1;
+      return word >= REG_SESSION_CONFIG &&
+          word < REG_SESSION_CONFIG + SESSIONS * SESSION_CONFIG_STRIDE;
     endfunction
 
     protected function bit commit_near(longint unsigned cycle);

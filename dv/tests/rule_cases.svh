@@ -1,4 +1,4 @@
-localparam string RULE_TESTS[2] = '{"replace_collar_side", "position_range"};
+localparam string RULE_TESTS[3] = '{"replace_collar_side", "position_range", "read_meets_write"};
 
 function automatic bit rule_test_known(string name);
   foreach (RULE_TESTS[index]) if (RULE_TESTS[index] == name) return 1'b1;
@@ -17,6 +17,7 @@ task automatic run_rule_test();
   case (requested)
     "replace_collar_side": test_replace_collar_side();
     "position_range": test_position_range();
+    "read_meets_write": test_read_meets_write();
     default: ;
   endcase
 endtask
@@ -259,4 +260,116 @@ task automatic test_position_range();
   round_read_account(RANGE_ACCOUNT, "range account");
   round_close_all();
   round_finish();
+endtask
+
+// A READ MEETING A WRITE
+// The write's address and data wait two cycles, so that the read can be taken from one cycle
+// before the write's acceptance to two cycles after it.
+localparam int unsigned MEET_WRITE_DELAY = 2;
+localparam int MEET_OFFSETS[4] = '{-1, 0, 1, 2};
+localparam int unsigned MEET_KILLED_ACCOUNT = 3;
+localparam int unsigned MEET_OTHER_ACCOUNT = 5;
+localparam int unsigned MEET_SESSION = 20;
+
+task automatic meet_case(logic [REG_ADDR_WIDTH-1:0] write_addr, logic [31:0] old_value,
+                         logic [31:0] new_value, logic [REG_ADDR_WIDTH-1:0] read_addr,
+                         logic [31:0] old_read, logic [31:0] new_read, int offset, string what);
+  longint unsigned accepted;
+  longint unsigned read_taken;
+  logic [31:0] data;
+  logic [31:0] expected;
+  logic [1:0] resp;
+
+  reg_write(write_addr, old_value);
+  wait_cycles(PHASES);
+  @(posedge clk);
+  fork
+    begin
+      u_axil.aw_delay_fixed = int'(MEET_WRITE_DELAY);
+      u_axil.w_delay_fixed  = int'(MEET_WRITE_DELAY);
+      u_axil.write(write_addr, new_value, resp, accepted);
+    end
+    begin
+      wait_cycles(32'(int'(MEET_WRITE_DELAY) + offset));
+      reg_read(read_addr, data);
+    end
+    begin
+      do @(posedge clk); while (!(s_axil_arvalid && s_axil_arready));
+      read_taken = cycle;
+    end
+  join
+  u_axil.aw_delay_fixed = -1;
+  u_axil.w_delay_fixed  = -1;
+
+  if (longint'(read_taken) - longint'(accepted) != longint'(offset))
+    tb_error($sformatf(
+             "%s: read taken at %0d, write accepted at %0d, wanted offset %0d",
+             what,
+             read_taken,
+             accepted,
+             offset
+             ));
+  expected = offset >= 1 ? new_read : old_read;
+  if (data !== expected)
+    tb_error($sformatf(
+             "%s, read %0d cycles after the write: %08h, expected %08h",
+             what,
+             offset,
+             data,
+             expected
+             ));
+endtask
+
+task automatic test_read_meets_write();
+  logic [REG_ADDR_WIDTH-1:0] rate_addr;
+  logic [REG_ADDR_WIDTH-1:0] data_addr;
+
+  start_gate();
+  start_of_day(4, 8, 2);
+  rate_addr = REG_SESSION_CONFIG +
+      REG_ADDR_WIDTH'(SESSION_CONFIG_STRIDE * MEET_SESSION + SESSION_CONFIG_RATE);
+  data_addr = REG_TABLE_DATA + REG_ADDR_WIDTH'(4 * 3);
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(MEET_KILLED_ACCOUNT));
+  reg_write(REG_KILL_ACCOUNT, 32'd1);
+
+  // ONE REGISTER, READ AROUND ITS WRITE
+  foreach (MEET_OFFSETS[index]) begin
+    int offset;
+    offset = MEET_OFFSETS[index];
+    meet_case(data_addr, 32'h1111_0000, 32'h2222_0000 | 32'(index), data_addr, 32'h1111_0000,
+              32'h2222_0000 | 32'(index), offset, "TABLE_DATA word 3");
+    meet_case(REG_TABLE_ROW, 32'h0100_0005, 32'h0200_0009, REG_TABLE_ROW, 32'h0100_0005,
+              32'h0200_0009, offset, "TABLE_ROW");
+    meet_case(REG_TABLE_SELECT, 32'd4, 32'd2, REG_TABLE_SELECT, 32'd4, 32'd2, offset,
+              "TABLE_SELECT");
+    meet_case(REG_REF_MAX_AGE_LO, 32'hffff_fff0, 32'h1234_5678, REG_REF_MAX_AGE_LO,
+              32'hffff_fff0, 32'h1234_5678, offset, "REF_MAX_AGE_LO");
+    meet_case(rate_addr, 32'h0000_0100, 32'h0003_0000, rate_addr, 32'h0000_0100, 32'h0003_0000,
+              offset, "SESSION_CONFIG rate");
+    meet_case(REG_CONTROL, 32'd0, 32'd1, REG_CONTROL, 32'd0, 32'd1, offset, "CONTROL");
+    meet_case(REG_KILL_SESSION, 32'd0, 32'd1 << MEET_SESSION, REG_KILL_SESSION, 32'd0,
+              32'd1 << MEET_SESSION, offset, "KILL_SESSION");
+    meet_case(REG_KILL_GLOBAL, 32'd0, 32'd1, REG_KILL_GLOBAL, 32'd0, 32'd1, offset,
+              "KILL_GLOBAL");
+    meet_case(REG_KILL_ACCOUNT_INDEX, 32'(MEET_OTHER_ACCOUNT), 32'(MEET_KILLED_ACCOUNT),
+              REG_KILL_ACCOUNT_INDEX, 32'(MEET_OTHER_ACCOUNT), 32'(MEET_KILLED_ACCOUNT), offset,
+              "KILL_ACCOUNT_INDEX");
+
+    // The read of KILL_ACCOUNT takes the index in force in its own cycle.
+    meet_case(REG_KILL_ACCOUNT_INDEX, 32'(MEET_KILLED_ACCOUNT), 32'(MEET_OTHER_ACCOUNT),
+              REG_KILL_ACCOUNT, 32'd1, 32'd0, offset, "KILL_ACCOUNT after an index write");
+  end
+
+  // RESTORE
+  reg_write(REG_KILL_SESSION, 32'd0);
+  reg_write(REG_KILL_GLOBAL, 32'd0);
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(MEET_KILLED_ACCOUNT));
+  reg_write(REG_KILL_ACCOUNT, 32'd0);
+  reg_write(REG_CONTROL, 32'd1);
+  wait_status_clear(STATUS_WALKING);
+  for (int unsigned session = 0; session < 2; session++)
+    void'(send_new(session, 1, 1, 1'b0, 64'd77_000 + 64'(session), good_price(1),
+                   good_quantity(1, 1)));
+  drain();
+  final_checks();
 endtask

@@ -225,17 +225,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   fails on all three, and lifecycle_limits and audit_clamp fail on the limits, so their rows are
   marked known. Only rows written through the table window, or about 2^15 overfills of 2^32 - 1
   on one position, lead to a wrap.
-- doc/interface.rst does not say which value an AXI4-Lite read returns when it meets a write of
-  the same register. In a seed 1 run of register_map_traffic the gate returned the old value of a
-  TABLE_DATA word for a read accepted in the cycle in which a write of that word was accepted. The
-  reference model leaves a read of any writable register unchecked for two cycles after a write of
-  it, so such a read is checked against neither value.
-- The AXI4-Lite ready and response rules at the ports (awready and wready low from their handshake
-  to the b handshake, arready low until the read data is taken, a held response unchanged) are
-  checked only in register_map_traffic and control_skew. The other tests rely on make formal's
-  proof of the slave alone. The reference model does not model TABLE_STATUS.busy, and a counter
-  read during traffic is checked only for never going back and for not passing the orders and
-  reports taken.
+- The reference model checks a read that meets a write of the same register exactly for the
+  registers that a write sets directly (CONTROL, the kill index, TABLE_SELECT, TABLE_ROW,
+  REF_MAX_AGE, SESSION_CONFIG and TABLE_DATA). A read of a kill bit one cycle after its write, of
+  TABLE_DATA or TABLE_STATUS within two cycles of a table command, and of EPOCH or STATUS near a
+  commit boundary is still not checked by the model, although read_meets_write checks the kill
+  bits itself. The model does not model TABLE_STATUS.busy, and a counter read during traffic is
+  checked only for never going back and for not passing the orders and reports taken.
 - A kill's gate cancels wait for idle report slots, so while a report arrives in every window the
   walker sends none. The walk bound of doc/interface.rst holds with the report lane idle.
   session_interleave pauses its reports during its kill for that reason.
