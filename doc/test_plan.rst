@@ -255,7 +255,8 @@ Tests
        replace of the filled leaves and a fill under a pending replace, a position set filled with
        two loop and static rejects on a fifth key first, freed by a cancel ack and by a fill to
        flat, and positions written at the ends of the 48-bit range against limits above the net
-       range, which are read as its ends. Each verdict is held against the case's own reason as well as the model's
+       range, which are read as its ends. Each verdict is held against the case's own reason as
+       well as the model's
    * - lifecycle_notional
      - Prices at -2^39 and 2^39 - 1 with the largest multiplier, collar bounds in increments and in
        basis points that pass the ends of the price range, notionals of 2^64 - 2^40, 2^64 - 1 and
