@@ -496,8 +496,9 @@ A verdict carries only the highest-priority failing reason. A lower code has pri
 
 Codes 0x01 to 0x12 are static checks made on the configuration read for the order. Codes from 0x20
 are decided in the exposure loop on state that includes every earlier event. A replace is checked on
-its new terms for the static checks and on its delta for the loop checks, on the side of the entry it
-names. The position checks (0x26 to 0x28) apply to a replace only when its dQ is positive, and the
+its new terms for the static checks and on its delta for the loop checks. The static checks, the
+collar among them, use the side field of the replace itself, because they are made before the entry
+is read. The loop checks use the side of the entry it names. The position checks (0x26 to 0x28) apply to a replace only when its dQ is positive, and the
 credit checks (0x29 and 0x2A) only when its dR is positive.
 
 Static check arithmetic
@@ -612,23 +613,23 @@ entry takes a free way, or is rejected with POSITION_SET_FULL.
 Net lies between -2^47 and 2^47 - 1, and open buy and open sell between 0 and 2^48 - 1. No event
 wraps them:
 
+- The position checks (0x26 to 0x28) use a long limit of at most 2^47 - 1 and a short limit of at
+  most 2^47. A larger limit in the account row is taken as that value, and the row keeps the value
+  written. An order that passes them therefore leaves open buy and open sell in range, and the fills
+  of accepted orders keep net in range.
 - A fill that would take net past its range sets it to 2^47 - 1 or -2^47. Executed notional, leaves
-  and the overfill count take the whole fill as usual. Fills reach these bounds only on very large
-  positions (about 2^15 fills of 2^32 - 1 on one position) or after a row written through the table
-  window.
+  and the overfill count take the whole fill as usual. Only overfills and rows written through the
+  table window lead there.
 - A report whose change would take open buy or open sell below 0 sets it to 0, and one that would
-  take it above 2^48 - 1 sets it to 2^48 - 1.
-- An order that would take open buy or open sell past 2^48 - 1 is rejected (LONG_LIMIT and
-  SHORT_LIMIT in Reject reasons).
+  take it above 2^48 - 1 sets it to 2^48 - 1. Open buy and open sell are otherwise sums of Q over at
+  most 65,536 entries, so only rows written through the table window lead there.
 - Every event limits the values it leaves before the next event sees them. An order that follows
   such a report in the same window starts from the limited values, and its position checks use
   them.
 
-Without rows written through the table window, open buy and open sell are sums of Q over at most
-65,536 entries and stay below 2^48, so only such rows take them out of range. No flag or counter
-marks a limited value. Where no value was limited, every position equals accepted open quantity plus
-fills minus releases. A limited value differs from that sum by the amount cut off, and later events
-move it on from the limited value.
+No flag or counter marks a limited value. Where no value was limited, every position equals accepted
+open quantity plus fills minus releases. A limited value differs from that sum by the amount cut
+off, and later events move it on from the limited value.
 
 Account state holds open notional and executed notional (96 bits each) and the account token bucket.
 Credit used is open notional plus executed notional.

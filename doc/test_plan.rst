@@ -8,6 +8,13 @@ model written from the specification predicts every verdict, egress record, audi
 The scoreboard compares them as they appear. Bound checker modules in ``dv/checkers`` hold the
 concurrent assertions of every unit and run in every test.
 
+The scoreboard also checks the ready and hold rules of the AXI4-Lite port in every test:
+
+- ``awready`` and ``wready`` are low from their own handshake to the b handshake and high in the
+  cycle after it,
+- ``arready`` is low from its handshake until the read data is taken,
+- a write response or read data held without ready keeps its value.
+
 A test is a task selected with ``+TEST=<name>``. The suite is the list in ``dv/tests/test_list``, and
 ``make top-test`` runs it on the test build (``ERD_SIZE_SMALL``). Each line holds a test name, a
 seed, a cycle bound (``max_cycles``) and, for a run that fails on the design as it is, the mark
@@ -248,9 +255,10 @@ Tests
        return through set 0. The entry must get two gate cancels, and the model counts that lap
        only for visits after the WRITE's slot
    * - audit_clamp
-     - Position rows written through the table window with a worst case at 2^47 - 1 and -2^47, then
-       orders, a fill and a cancel ack whose figures pass 2^47 - 1, each record checked by hand
-       against the saturated value as well as against the model
+     - Two orders placed on flat positions, then position rows written through the table window with
+       a worst case at 2^47 - 1 and -2^47, orders that the position limits reject there, an order
+       at -2^47, and a fill and a cancel ack of the first two orders whose figures pass 2^47 - 1,
+       each record checked by hand against the saturated value as well as against the model
    * - refused_write_commit
      - A state WRITE refused at full report load, its response held until an order of the next
        window has opened the model's checkpoint, and a COMMIT that rolls back to it, then a READ of
@@ -268,8 +276,9 @@ Tests
        side field), a cancel with the other side field, credit at and one past its limit against a
        replace of the filled leaves and a fill under a pending replace, a position set filled with
        two loop and static rejects on a fifth key first, freed by a cancel ack and by a fill to
-       flat, and positions written at the ends of the 48-bit range against limits that need a
-       49-bit sum. Each verdict is held against the case's own reason as well as the model's
+       flat, and positions written at the ends of the 48-bit range against limits above the net
+       range, which are read as its ends. Each verdict is held against the case's own reason as
+       well as the model's
    * - lifecycle_notional
      - Prices at -2^39 and 2^39 - 1 with the largest multiplier, collar bounds in increments and in
        basis points that pass the ends of the price range, notionals of 2^64 - 2^40, 2^64 - 1 and
@@ -302,8 +311,7 @@ Tests
        high bits set, writes and reads started in one cycle, KILL_ACCOUNT written with indices at
        and past the account count and with bits above 15 set, and a READ with bit 4 of
        TABLE_COMMAND set. Seed 1 writes the even words of the map and seed 2 the odd ones.
-       Counters read during traffic must never go back, and the AXI4-Lite ready and response rules
-       of control_skew are checked throughout
+       Counters read during traffic must never go back
    * - reset_mid_access
      - Reset in a walk whose gate cancel waits on a stalled egress behind held orders and
        reports, in a drain of staged rows that are not loaded again, while a state-table READ
@@ -319,9 +327,7 @@ Tests
        right after the response. TABLE_STATUS read while a READ waits behind a report in every
        window (busy, and the read not held back by the command) and after its answer. The kill pin
        held across register clears and sets of the global bit, and one KILL_SESSION write that sets
-       some sessions and clears others. The test also checks the AXI4-Lite ready and response
-       rules: awready and wready low from their own handshake to the b handshake and high in the
-       cycle after it, arready low until the read data is taken, and a held response unchanged
+       some sessions and clears others
    * - bucket_reasons
      - A session bucket and an account bucket of one token per 64 ns meet one rejected order of
        every kind: each framing error, both bad fields, the disabled gate, every key, kill, static
@@ -347,6 +353,25 @@ Tests
        above among them. Egress stalls for 1 to 18 cycles from every phase, is ready every other
        cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed and reports are
        held back, so that the walker's gate cancels meet the stalls
+   * - replace_collar_side
+     - Replaces whose side field is the other side of their entry, priced one past and at the collar
+       bound of their own side and past the bound of the entry's side, in increments (3 above, 8
+       below) and in basis points (50 above, 200 below). Two more pass the collar only on their own
+       side and then break the long or short limit of the entry's side, which their own side would
+       not. The entries and positions are read back
+   * - position_range
+     - Open orders placed on flat positions whose rows are then written near the ends of the 48-bit
+       range, with fills that take net past 2^47 - 1 and -2^47 (one an overfill) and up to exactly
+       2^47 - 1, a cancel ack that takes open buy below 0, and a replace ack that takes open sell
+       past 2^48 - 1. Each report is followed in its own window by an order that only the limited
+       value decides. Then orders up to and one past 2^47 - 1 and 2^47 under limits of 2^48 - 1,
+       and every position read back
+   * - read_meets_write
+     - A read of each directly written register (TABLE_DATA, TABLE_ROW, TABLE_SELECT,
+       REF_MAX_AGE_LO, a session rate, CONTROL, KILL_SESSION, KILL_GLOBAL, KILL_ACCOUNT_INDEX)
+       taken one cycle before, in the cycle of, and one and two cycles after the acceptance of a
+       write of it, and a read of KILL_ACCOUNT around a write of the index. Each value is checked
+       against the old or new value by the test as well as against the model
 
 Requirements and coverage
 -------------------------
@@ -413,8 +438,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_orders_adjacent_one_position, cover_walker_visit_with_order, cover_access_with_order
    * - S9
      - Static reasons 0x03 to 0x12 and their priority, with the arithmetic of notional, tick, lot
-       and both collar forms
-     - static_checks, lifecycle_notional, lifecycle_keys
+       and both collar forms, a replace collared on its own side field
+     - static_checks, lifecycle_notional, lifecycle_keys, replace_collar_side
      - cover_reason_gate_disabled to cover_reason_collar
    * - S10
      - Open orders: duplicate, unknown order, cancel pending, replace pending, full set, replace
@@ -430,9 +455,10 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_cancel_ack, cover_unsolicited_cancel, cover_reject_new, cover_reject_replace,
        cover_reject_cancel, cover_report_unknown, cover_report_overfill
    * - S12
-     - Position and credit checks, short-sell restriction, position set full, notional saturation
+     - Position and credit checks, short-sell restriction, position set full, notional saturation,
+       positions limited to their range
      - exposure, short_sell, back_to_back, round_set_way, round_fill_replace_credit,
-       lifecycle_limits, lifecycle_notional, lifecycle_keys
+       lifecycle_limits, lifecycle_notional, lifecycle_keys, position_range
      - cover_reason_position_set_full, cover_reason_short_sell_restricted,
        cover_reason_long_limit, cover_reason_short_limit, cover_reason_credit_overflow,
        cover_reason_credit_limit
@@ -472,9 +498,10 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_walk_marks_two_sets, cover_walk_return_after_kill, cover_gate_cancel_stalled_walk,
        cover_walk_end_after_gate_cancel
    * - S16
-     - Registers and counters, refused commands with SLVERR
+     - Registers and counters, refused commands with SLVERR, AXI4-Lite ready and hold rules
+       (scoreboard, every test)
      - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes,
-       register_map_traffic
+       register_map_traffic, read_meets_write
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary for orders and reports (a report's multiplier from the

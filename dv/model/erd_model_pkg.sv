@@ -235,6 +235,32 @@ package erd_model_pkg;
     return worst[47:0];
   endfunction
 
+  // POSITION RANGE
+  localparam longint NET_MAX = (longint'(1) << 47) - 1;
+  localparam longint NET_MIN = -(longint'(1) << 47);
+  localparam longint OPEN_MAX = (longint'(1) << 48) - 1;
+
+  function automatic longint limit_net(longint net);
+    if (net > NET_MAX) return NET_MAX;
+    if (net < NET_MIN) return NET_MIN;
+    return net;
+  endfunction
+
+  function automatic longint limit_open(longint open);
+    if (open > OPEN_MAX) return OPEN_MAX;
+    if (open < 0) return 0;
+    return open;
+  endfunction
+
+  // A limit field above the net range is taken as its end.
+  function automatic longint long_limit_of(account_row_t row);
+    return longint'(row.long_limit) > NET_MAX ? NET_MAX : longint'(row.long_limit);
+  endfunction
+
+  function automatic longint short_limit_of(account_row_t row);
+    return longint'(row.short_limit) > -NET_MIN ? -NET_MIN : longint'(row.short_limit);
+  endfunction
+
   // Immutable once made, so state copies may share it.
   class erd_model_commit;
     longint unsigned accepted;
@@ -279,6 +305,8 @@ package erd_model_pkg;
     longint unsigned last_kill_effective;
     bit [31:0] kill_account_index;
     longint unsigned register_write[bit [11:0]];
+    bit [31:0] register_before[bit [11:0]];  // read value in the cycle of the last write
+    bit register_before_exact[bit [11:0]];
 
     // CONFIGURATION
     session_config_t shadow_session[SESSIONS];
@@ -1650,8 +1678,9 @@ package erd_model_pkg;
       account_state_t state = account_state_of(account);
       if (find_position(account, instrument, index)) begin
         position_entry_t position = st.positions[index];
-        if (sell) position.open_sell = position.open_sell + delta_quantity[47:0];
-        else position.open_buy = position.open_buy + delta_quantity[47:0];
+        if (sell)
+          position.open_sell = 48'(limit_open(longint'(position.open_sell) + delta_quantity));
+        else position.open_buy = 48'(limit_open(longint'(position.open_buy) + delta_quantity));
         st.positions[index] = position;
         free_position_if_empty(index);
       end else if (delta_quantity != 0) begin
@@ -1905,12 +1934,12 @@ package erd_model_pkg;
               longint'(open_sell) + quantity_step - net > 0) begin
             reason = REASON_SHORT_SELL_RESTRICTED;
           end else if (check_position && !exposure_sell &&
-                       net + longint'(open_buy) + quantity_step > longint'(account_row.long_limit))
+                       net + longint'(open_buy) + quantity_step > long_limit_of(account_row))
           begin
             reason = REASON_LONG_LIMIT;
           end else if (check_position && exposure_sell &&
-                       longint'(open_sell) + quantity_step - net >
-                       longint'(account_row.short_limit)) begin
+                       longint'(open_sell) + quantity_step - net > short_limit_of(account_row))
+          begin
             reason = REASON_SHORT_LIMIT;
           end else if (check_credit && credit >= NOTIONAL_RANGE) begin
             reason = REASON_CREDIT_OVERFLOW;
@@ -2209,14 +2238,17 @@ package erd_model_pkg;
       if (find_position(entry.account, entry.instrument, position_index)) begin
         position_entry_t position = st.positions[position_index];
         longint net = longint'($signed(position.net));
-        net = entry.side ? net - longint'(fill) : net + longint'(fill);
-        position.net = net[47:0];
+        longint moved = entry.side ? net - longint'(fill) : net + longint'(fill);
+        position.net = 48'(limit_net(moved));
         st.positions[position_index] = position;
+        // The ledger takes the step the net made, so a saturated fill leaves the two equal.
+        if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
+        st.fill_net[position_key] += limit_net(moved) - net;
       end else begin
         count_error("fill without a position entry");
+        if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
+        st.fill_net[position_key] += entry.side ? -longint'(fill) : longint'(fill);
       end
-      if (!st.fill_net.exists(position_key)) st.fill_net[position_key] = 0;
-      st.fill_net[position_key] += entry.side ? -longint'(fill) : longint'(fill);
       executed = {32'b0, state.executed_notional} + fill * magnitude(fields.price) * multiplier;
       state.executed_notional = saturate_notional(executed) [95:0];
       st.account_state[entry.account] = state;
@@ -2758,6 +2790,11 @@ package erd_model_pkg;
     protected function bit [1:0] do_write(longint unsigned cycle, bit [11:0] address,
                                           bit [31:0] data);
       bit [11:0] word = {address[11:2], 2'b00};
+      bit [31:0] previous;
+      bit previous_exact;
+      do_read(cycle, word, previous, previous_exact);
+      st.register_before[word] = previous;
+      st.register_before_exact[word] = previous_exact;
       last_write_exact = 1'b1;
       st.register_write[word] = cycle;
 
@@ -3265,11 +3302,6 @@ package erd_model_pkg;
       return 1'b0;
     endfunction
 
-    protected function bit written_recently(bit [11:0] word, longint unsigned cycle,
-                                            longint unsigned settle);
-      return st.register_write.exists(word) && cycle < st.register_write[word] + settle;
-    endfunction
-
     protected function bit kill_settled(longint unsigned cycle);
       if (st.changes.size() > 0) begin
         foreach (st.changes[i]) if (st.changes[i].kind != CHANGE_ENABLE) return 1'b0;
@@ -3289,7 +3321,6 @@ package erd_model_pkg;
         data = GATE_ID;
       end else if (word == REG_CONTROL) begin
         data[CONTROL_ENABLE] = st.control_enable;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_STATUS) begin
         drain_e drain = drain_state(cycle);
         data[STATUS_INIT_DONE] = st.init_done;
@@ -3309,23 +3340,19 @@ package erd_model_pkg;
         exact = kill_settled(cycle);
       end else if (word == REG_KILL_ACCOUNT_INDEX) begin
         data  = st.kill_account_index;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_KILL_ACCOUNT) begin
-        data[0] = st.kill_account.exists(st.kill_account_index);
-        exact = kill_settled(cycle) && !written_recently(REG_KILL_ACCOUNT_INDEX, cycle,
-                                                         REGISTER_SETTLE);
+        bit [31:0] index = written_now(REG_KILL_ACCOUNT_INDEX, cycle) ?
+            st.register_before[REG_KILL_ACCOUNT_INDEX] : st.kill_account_index;
+        data[0] = st.kill_account.exists(index);
+        exact = kill_settled(cycle);
       end else if (word == REG_REF_MAX_AGE_LO) begin
         data  = st.shadow_max_age[31:0];
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_REF_MAX_AGE_HI) begin
         data  = st.shadow_max_age[63:32];
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_SELECT) begin
         data  = st.table_select;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_ROW) begin
         data  = st.table_row;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word == REG_TABLE_STATUS) begin
         data[TABLE_STATUS_ERROR] = st.table_error;
         exact = st.table_error_exact && !access_open &&
@@ -3334,7 +3361,6 @@ package erd_model_pkg;
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         data = st.table_data[index];
         exact = st.table_data_exact[index] && !access_open &&
-            !written_recently(word, cycle, REGISTER_SETTLE) &&
             !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
       end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
                    SESSION_CONFIG_STRIDE) begin
@@ -3343,7 +3369,6 @@ package erd_model_pkg;
         if (offset == SESSION_CONFIG_ENABLE) data[0] = st.shadow_session[session].enabled;
         else if (offset == SESSION_CONFIG_RATE) data = st.shadow_session[session].rate;
         else if (offset == SESSION_CONFIG_BURST) data[15:0] = st.shadow_session[session].burst;
-        exact = !written_recently(word, cycle, REGISTER_SETTLE);
       end else if (word >= REG_REASON_COUNT && word < REG_REASON_COUNT + 4 * REASON_COUNTERS) begin
         data  = st.reason_counter[(word-REG_REASON_COUNT)/4];
         exact = !traffic_near(cycle);
@@ -3366,6 +3391,26 @@ package erd_model_pkg;
         data  = st.malformed_counter;
         exact = !traffic_near(cycle);
       end
+
+      // A read taken in the cycle of a write of the same register returns the value before it.
+      if (holds_write(word) && written_now(word, cycle)) begin
+        data  = st.register_before[word];
+        exact = st.register_before_exact[word];
+      end
+    endfunction
+
+    protected function bit written_now(bit [11:0] word, longint unsigned cycle);
+      return st.register_write.exists(word) && st.register_write[word] == cycle;
+    endfunction
+
+    protected function bit holds_write(bit [11:0] word);
+      if (word inside {REG_CONTROL, REG_KILL_GLOBAL, REG_KILL_SESSION, REG_KILL_ACCOUNT_INDEX,
+                       REG_KILL_ACCOUNT, REG_REF_MAX_AGE_LO, REG_REF_MAX_AGE_HI, REG_TABLE_SELECT,
+                       REG_TABLE_ROW})
+        return 1'b1;
+      if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) return 1'b1;
+      return word >= REG_SESSION_CONFIG &&
+          word < REG_SESSION_CONFIG + SESSIONS * SESSION_CONFIG_STRIDE;
     endfunction
 
     protected function bit commit_near(longint unsigned cycle);
@@ -3459,10 +3504,10 @@ package erd_model_pkg;
         count_error("accepted an order above its quantity or notional limit");
       end
       if (is_new || delta_quantity != '0) begin
-        if (!exposure_sell && net + longint'(open_buy) > longint'(account_row.long_limit)) begin
+        if (!exposure_sell && net + longint'(open_buy) > long_limit_of(account_row)) begin
           count_error("accepted an order past the long limit");
         end
-        if (exposure_sell && longint'(open_sell) - net > longint'(account_row.short_limit)) begin
+        if (exposure_sell && longint'(open_sell) - net > short_limit_of(account_row)) begin
           count_error("accepted an order past the short limit");
         end
         if (exposure_sell && instrument_row.short_sell_restricted[account_row.account_class] &&

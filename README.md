@@ -230,26 +230,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
-- The specification does not say which side a replace's collar is checked on when its side field
-  differs from the side of the entry it names. The static checks are made before the entry is read,
-  and the reference model takes the side field. No test depends on the choice, and lifecycle_limits
-  and lifecycle_keys keep such replaces inside both collars.
-- The reference model does not yet apply the range rule of doc/interface.rst (Positions, credit
-  and rate limits). It does not limit net, open buy and open sell where the gate does, and it does
-  not reject an order that would take open buy or open sell past 2^48 - 1, so a test that reaches a
-  limited value would fail against the model.
-- The reference model leaves a read of any writable register unchecked for two cycles after a
-  write of it, so a read that meets a write is checked against neither value. doc/interface.rst
-  (Configuration registers) now gives the value such a read returns, but neither the model nor a
-  test checks that rule yet. In a seed 1 run of register_map_traffic the gate returned the old
-  value of a TABLE_DATA word for a read accepted in the cycle in which a write of that word was
-  accepted, which is the value the rule gives.
-- The AXI4-Lite ready and response rules at the ports (awready and wready low from their handshake
-  to the b handshake, arready low until the read data is taken, a held response unchanged) are
-  checked only in register_map_traffic and control_skew. The other tests rely on make formal's
-  proof of the slave alone. The reference model does not model TABLE_STATUS.busy, and a counter
-  read during traffic is checked only for never going back and for not passing the orders and
-  reports taken.
+- The reference model checks a read that meets a write of the same register exactly for the
+  registers that a write sets directly (CONTROL, the kill index, TABLE_SELECT, TABLE_ROW,
+  REF_MAX_AGE, SESSION_CONFIG and TABLE_DATA). A read of a kill bit one cycle after its write, of
+  TABLE_DATA or TABLE_STATUS within two cycles of a table command, and of EPOCH or STATUS near a
+  commit boundary is still not checked by the model, although read_meets_write checks the kill
+  bits itself. The model does not model TABLE_STATUS.busy, and a counter read during traffic is
+  checked only for never going back and for not passing the orders and reports taken.
 - A kill's gate cancels wait for idle report slots, so while a report arrives in every window the
   walker sends none. The walk bound of doc/interface.rst holds with the report lane idle.
   session_interleave pauses its reports during its kill for that reason.
