@@ -325,6 +325,26 @@ Tests
        above among them. Egress stalls for 1 to 18 cycles from every phase, is ready every other
        cycle, then stalls for 26 and 34 cycles while sessions 17 and 31 are killed and reports are
        held back, so that the walker's gate cancels meet the stalls
+   * - walk_sinks_stalled
+     - Egress and audit sinks stalled together from before an account kill whose walk wants 16
+       gate cancels, with reports in half the windows and orders of another account held at
+       ingress. While nothing leaves, state-table READs of each state table, a COMMIT of staged
+       account rows and its drain, a session kill that adds 16 more cancels, and an open-order
+       WRITE of an entry no kill covers, which starts another lap. The time of day wraps during
+       the stall. The sinks are then released in either order, and exactly 32 gate cancels must
+       leave in set order with at most two returns to a lower set
+   * - reset_stalled_walk
+     - Reset while both sinks are stalled, the walker's cancel queue is full, staged rows drain
+       and a READ waits behind a report in every window, then reset again in the middle of init.
+       Each time an order, a report and a reference beat wait for the first cycle out of reset
+       and are taken only when the streams open, a table command in that cycle is refused and an
+       ID read answers. After init the registers, counters and staged rows must read zero, and a
+       new kill with both sinks stalled must give one gate cancel per open entry
+   * - walk_matched_egress
+     - An order in every window (cancels of unknown orders) and egress ready exactly every other
+       cycle, which matches that inflow, with reports held back. An account with six open orders
+       in six sets is killed eight windows in, and all six gate cancels must leave egress within
+       the 152 windows that the pattern lasts after the kill
 
 Requirements and coverage
 -------------------------
@@ -346,7 +366,7 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - Reset: every ready low and every valid low in reset and for two cycles after, everything in
        flight ends, init clears the tables, table commands and COMMIT refused until init is done,
        streams open in the cycle after init
-     - reset_traffic, reset_mid_access, smoke
+     - reset_traffic, reset_mid_access, reset_stalled_walk, smoke
      - cover_reset_mid_traffic, cover_reset_mid_egress_record, cover_register_first_cycle,
        cover_order_first_open_cycle, cover_report_first_open_cycle
    * - S2
@@ -372,7 +392,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
    * - S6
      - Egress: every order forwarded whole through a 16-beat skid buffer, missing beats sent as zero,
        ingress held only when the skid buffer has no room, gate cancels only between records
-     - skid_backpressure, framing, kill, session_interleave
+     - skid_backpressure, framing, kill, session_interleave, walk_sinks_stalled,
+       walk_matched_egress
      - cover_skid_full, cover_gate_cancel_egress, cover_gate_cancel_waiting,
        cover_verdict_egress_stalled
    * - S7
@@ -442,7 +463,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        whose kill bits cover the entry's scope
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
        walk_rate, walk_client_cancel, walk_dropped_visit, walk_write_passed, walk_write_settle,
-       walk_clear_rekill, random_mix, random_full
+       walk_clear_rekill, random_mix, random_full, walk_sinks_stalled, reset_stalled_walk,
+       walk_matched_egress
      - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
        cover_walker_visit_dropped, cover_walker_dropped_visit_busy_set, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,

@@ -338,6 +338,9 @@ module erd_tb_top;
   `include "bucket_reasons.svh"
   `include "audit_fifo_depth.svh"
   `include "session_interleave.svh"
+  `include "walk_sinks_stalled.svh"
+  `include "reset_stalled_walk.svh"
+  `include "walk_matched_egress.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough
@@ -367,7 +370,7 @@ module erd_tb_top;
     end
   end
 
-  localparam string test_names[45] = '{
+  localparam string test_names[48] = '{
       "short_sell",
       "state_read_traffic",
       "access_bound",
@@ -412,7 +415,10 @@ module erd_tb_top;
       "control_skew",
       "bucket_reasons",
       "audit_fifo_depth",
-      "session_interleave"
+      "session_interleave",
+      "walk_sinks_stalled",
+      "reset_stalled_walk",
+      "walk_matched_egress"
   };
 
   // TEST SELECTION
@@ -773,6 +779,27 @@ module erd_tb_top;
     if (selected("session_interleave")) begin
       #0;
       test_session_interleave();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_sinks_stalled")) begin
+      #0;
+      test_walk_sinks_stalled();
+      finish_test();
+    end
+
+  initial
+    if (selected("reset_stalled_walk")) begin
+      #0;
+      test_reset_stalled_walk();
+      finish_test();
+    end
+
+  initial
+    if (selected("walk_matched_egress")) begin
+      #0;
+      test_walk_matched_egress();
       finish_test();
     end
 

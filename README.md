@@ -240,3 +240,10 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
 - A kill's gate cancels wait for idle report slots, so while a report arrives in every window the
   walker sends none. The walk bound of doc/interface.rst holds with the report lane idle.
   session_interleave pauses its reports during its kill for that reason.
+- No test takes a counter, a sequence number or EPOCH to its 32-bit wrap, because that needs
+  2^32 events and no register loads them. The audit record's 8-bit epoch field is not taken past
+  255 commits either. Their wraps are therefore untested.
+- The hang probes (walk_sinks_stalled, reset_stalled_walk, walk_matched_egress) hold both sinks
+  for a few hundred cycles only, and walk_matched_egress keeps egress at exactly half rate for
+  608 cycles after its kill. Longer stalls, and a kill during a stall that never ends, are not
+  run.
