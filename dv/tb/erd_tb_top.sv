@@ -341,6 +341,9 @@ module erd_tb_top;
   `include "audit_fifo_depth.svh"
   `include "session_interleave.svh"
   `include "rule_cases.svh"
+  `include "walk_sinks_stalled.svh"
+  `include "reset_stalled_walk.svh"
+  `include "walk_matched_egress.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough

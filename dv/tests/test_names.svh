@@ -45,3 +45,6 @@
 `ERD_TEST(bucket_reasons)
 `ERD_TEST(audit_fifo_depth)
 `ERD_TEST(session_interleave)
+`ERD_TEST(walk_sinks_stalled)
+`ERD_TEST(reset_stalled_walk)
+`ERD_TEST(walk_matched_egress)
