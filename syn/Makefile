@@ -74,3 +74,41 @@ unit-timing-%:
 	NETLIST=$(UNIT_HOME)/$*/netlist.v TOP=$* CLOCK_PERIOD=2353 \
 	  LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
 	  sta -no_init -no_splash -exit $(CURDIR)/report_timing.tcl | tee $(UNIT_HOME)/$*/timing.rpt
+
+# PORT BUDGETS
+# A combinational layout top has no flops, so its port delays are taken from the flops that drive
+# and sample it in its unit. The unit is mapped as in unit-timing with those tops kept as modules,
+# and port_budget.tcl writes one SDC fragment per top into budget/.
+BUDGET_TOPS_erd_order_table := erd_order_apply erd_order_reduce erd_order_resolve erd_order_images
+BUDGET_TOPS_erd_exposure := erd_position_check erd_credit_check erd_exposure_update \
+	erd_exposure_figures erd_bucket_update
+
+.PHONY: port-budget
+
+port-budget: port-budget-erd_order_table port-budget-erd_exposure
+
+port-budget-%: $(UNIT_HOME)/%_budget/netlist.v
+	NETLIST=$< TOP=$* BUDGET_TOPS="$(BUDGET_TOPS_$*)" \
+	  BUDGET_DIR=$(CURDIR)/budget LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
+	  BUDGET_SOURCE="make -C syn port-budget-$* UNIT_SIZE=$(UNIT_SIZE)" \
+	  BUDGET_COMMIT=$$(git -C $(ERD_ROOT) rev-parse --short HEAD) \
+	  sta -no_init -no_splash -exit $(CURDIR)/port_budget.tcl | tee $(UNIT_HOME)/$*_budget/budget.rpt
+
+$(UNIT_HOME)/%_budget/netlist.v: $(addprefix $(ERD_ROOT)/,$(shell cat $(ERD_ROOT)/rtl/erd_gate.f))
+	@mkdir -p $(UNIT_HOME)/$*_budget
+	printf 'set_driving_cell %s\nset_load %s\n' $(call flow_value,SMALL,ABC_DRIVER_CELL) \
+	  $(call flow_value,SMALL,ABC_LOAD_IN_FF) > $(UNIT_HOME)/$*_budget/abc.constr
+	cd $(ERD_ROOT) && TMPDIR=/tmp yosys -q -l $(UNIT_HOME)/$*_budget/synth.log -p " \
+	  read_liberty -lib $(UNIT_LIBS) $(MACRO_LIBS) ; \
+	  read_slang -D SYNTHESIS $(if $(filter FULL,$(UNIT_SIZE)),,-D ERD_SIZE_$(UNIT_SIZE)) --ignore-assertions --keep-hierarchy --top $* $$(tr '\n' ' ' < rtl/erd_gate.f) ; \
+	  setattr -unset init ; \
+	  hierarchy -check -top $* ; \
+	  $(foreach top,$(BUDGET_TOPS_$*),select -assert-min 1 $(top)\$$* ; setattr -mod -set keep_hierarchy 1 $(top)\$$* ;) \
+	  synth -flatten -noabc -top $* ; \
+	  rename -wire -suffix _reg t:\$$_*DFF* ; \
+	  dfflibmap $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
+	  opt ; \
+	  abc -D 2353 -constr $(UNIT_HOME)/$*_budget/abc.constr $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
+	  opt_clean -purge ; \
+	  tee -o $(UNIT_HOME)/$*_budget/stat.txt stat $(addprefix -liberty ,$(UNIT_LIBS) $(MACRO_LIBS)) ; \
+	  write_verilog -noattr -noexpr $@"

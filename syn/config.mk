@@ -47,6 +47,15 @@ UTILIZATION_erd_order_apply = 7
 UTILIZATION_erd_order_images = 6
 UTILIZATION_erd_exposure_update = 2
 
+# PORT BUDGETS
+# A combinational top takes its port delays from the flops around it in its unit (make -C syn
+# port-budget). The clock stays at 2,353 ps.
+BUDGET_TOPS := erd_order_apply erd_order_reduce erd_order_resolve erd_order_images \
+	erd_position_check erd_credit_check erd_exposure_update erd_exposure_figures erd_bucket_update
+ifneq ($(filter $(ERD_TOP),$(BUDGET_TOPS)),)
+export ERD_PORT_BUDGET = $(ERD_ROOT)/syn/budget/$(ERD_TOP).sdc
+endif
+
 # FLOW HOOKS
 # OpenSTA checks recovery and removal unless told otherwise, so only the steps before placement,
 # where the synchronized reset is still one unbuffered net, turn them off.

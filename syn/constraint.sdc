@@ -32,6 +32,13 @@ set_input_delay -min $io_min_delay -clock clk {*}$port_reference [all_inputs -no
 set_output_delay -max $io_max_delay -clock clk {*}$port_reference [all_outputs]
 set_output_delay -min $io_min_delay -clock clk {*}$port_reference [all_outputs]
 
+# PORT BUDGETS
+# A combinational top without flops replaces the maximum delays above with the arrival and
+# required times of its ports inside its unit. The minimum delays stay.
+if {[info exists ::env(ERD_PORT_BUDGET)]} {
+  source $::env(ERD_PORT_BUDGET)
+}
+
 # ASYNCHRONOUS INPUTS
 # kill_pin is sampled by erd_sync, and the gate's rst_n (async_rst_n of erd_reset_sync) is released
 # through the reset synchronizer, so neither has a path to time. Below the gate, rst_n is the
