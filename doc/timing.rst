@@ -263,7 +263,8 @@ Every top gets the same constraints:
 * ``clk`` at 2,353 ps. A combinational top has no ``clk`` port and gets a virtual clock of that
   period for its port delays.
 * Every other input and every output has a maximum delay of 706 ps and a minimum delay of 20 ps
-  against ``clk``. The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
+  against ``clk``, except that a combinational sub-module takes its maximum delays from its unit
+  (see Port budgets below). The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
   are driven and sampled inside the gate by flops on the same clock tree as its own, so a unit with
   flops times them from the clock arrival at one of its flops (``-reference_pin``). That flop is the
   first by name among those that reach an output. Before the clock tree step this is the ideal
@@ -295,6 +296,81 @@ the step logs. WNS here is the signed worst slack. For a run that has not finish
 the last completed step, marks every figure with the step it comes from, and gives "not reached"
 for the rest. The script exits non-zero for such a run and for any report, log or metric that it
 cannot find or read, and names what is missing.
+
+Port budgets
+~~~~~~~~~~~~
+
+A combinational sub-module has no flops. In the gate each of its paths starts at flops in front of
+it and ends at flops behind it in the same cycle, so the 706 ps input and output delays left it
+941 ps where the unit gives it more on some paths and less on others. Each combinational layout
+top (the nine listed in ``BUDGET_TOPS`` of ``syn/config.mk``) therefore takes the maximum delays of
+its place in its unit. The clock stays at 2,353 ps and the minimum delays stay at 20 ps on every
+port, so the budget does not relax the clock.
+
+``make -C syn port-budget-<unit> UNIT_SIZE=PNR`` maps the enclosing unit (``erd_order_table`` or
+``erd_exposure``) as ``unit-timing`` does, with the combinational tops kept as modules and the rest
+flattened, and ``syn/port_budget.tcl`` times it with OpenSTA at 2,353 ps on the slow-corner
+libraries:
+
+* The input delay of a bus is the latest arrival at any of its bits.
+* The output delay of a bus is the period less the earliest required time of any of its bits at
+  the loads outside the top.
+* A top with two instances takes the worse of the two.
+* The inputs of both units are register outputs of the units that drive them (we read each driver
+  in the RTL), so they are launched at the slowest clock-to-output delay among the unit's own
+  flops.
+* ``expo_eval_flags_l3`` leaves ``erd_exposure`` without a flop and reaches the decision flops of
+  ``erd_check_eval`` through its reason logic. ``syn/port_load.tcl`` times that logic on the
+  ``unit-timing`` netlist of ``erd_check_eval`` and gives the port its delay as an output delay.
+  Every other unit output is a register output, and the script stops if a kept top reaches one.
+
+The delays are written to ``syn/budget/<top>.sdc``, and ``syn/constraint.sdc`` sources that file
+when ``syn/config.mk`` names the top. The fragment sets the maximum delays only. The fragments are
+generated, and each names the command and the commit it came from.
+
+The budgets must not add up to more than the period on any path. We rely on three points, and the
+script checks the last two:
+
+* A top between flops is given, on every path, the time between the latest arrival at its input
+  and the earliest required time at its output, as measured in one run of its unit. The input
+  delay, the top's share and the output delay therefore add up to at most the period, with the
+  unit's own logic as synthesized.
+* Where one kept top feeds another, each would be given the whole slack of their common path. The
+  script looks for the output drivers of every kept top in the fan-in of every kept input. At both
+  ends of such a chain the delay is set to the middle of the pin's slack, so the first top must be
+  done by the time the second is taken to start, and the two share the slack.
+* No kept top reaches a unit output other than ``expo_eval_flags_l3``, so no budget path runs into
+  logic of another unit that the run does not see.
+
+.. list-table:: Port budget runs
+   :header-rows: 1
+   :widths: 26 10 14 50
+
+   * - Command
+     - RTL commit
+     - Unit inputs launched at
+     - Found
+   * - ``make -C syn port-budget-erd_order_table UNIT_SIZE=PNR``
+     - e21a7b6
+     - 135.8 ps
+     - One chain. Nine decision outputs of ``erd_order_apply`` (the accepts, the visit marks and
+       ``report_hit_reject``) feed eight inputs of ``erd_order_images``. The two instances of
+       ``erd_order_reduce`` and of ``erd_order_resolve`` meet on no path.
+   * - ``make -C syn port-budget-erd_exposure UNIT_SIZE=PNR``
+     - 9426eab
+     - 135.9 ps
+     - No chain. ``expo_eval_flags_l3`` takes 242.9 ps to the flops of ``erd_check_eval``.
+
+The RTL of the two commits is the same. Beside other builds, the netlist step took 5:14 at a peak
+of 0.52 GB for ``erd_order_table`` and 11:07 at 0.45 GB for ``erd_exposure`` (``/usr/bin/time``).
+The timing step took 2:28 for ``erd_order_table`` and 4:59 at 0.61 GB for ``erd_exposure``,
+including the ``unit-timing`` run of ``erd_check_eval``.
+
+With the budgets, the worst paths of the two failed layouts get more room than the 941 ps they had.
+``erd_order_apply`` has 1,999 ps from ``report_lane`` (301.4 ps) to ``order_reservation``
+(52.4 ps), and ``erd_position_check`` has 2,130 ps from ``report_first`` (177.6 ps) to
+``long_over`` (45.1 ps). The chained outputs of ``erd_order_apply`` get less. ``insert_accept``
+must be ready 730.3 ps after the edge (output delay 1,622.7 ps).
 
 Size at 4,096 entries
 ---------------------
@@ -484,9 +560,8 @@ two sub-modules into the top level, so its count in ``make pnr`` is approximate.
 * Each loop unit also has logic of its own outside these sub-modules (14,855 cells in
   ``erd_exposure`` and 42,386 in ``erd_order_table`` in ``make pnr``), which is laid out only with
   the gate.
-* A combinational sub-module alone is timed only against its port delays (941 ps from an input to
-  an output). The round it belongs to crosses several of them, so these layouts check placement,
-  routing and hold, not the setup of the loop. The gate layout times the round.
+* A combinational sub-module is timed against the port budgets above, which take the logic around
+  it in its unit as synthesized. Only the gate layout times the whole round with wires.
 * ``erd_reset_sync`` is two flops and is not laid out alone.
 
 The next step for the two loop units is to lay each out with its sub-modules as macros, from the
@@ -723,8 +798,8 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
 
 ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_exposure_update`` and ``erd_order_resolve``
-are combinational, so their setup figure is the margin of their logic within the 941 ps left between
-the input and output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for
+are combinational. Their runs predate the port budgets, so their setup figure is the margin of
+their logic within the 941 ps left between the 706 ps input and output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for
 its 5,193 cells. Placement more than doubled its cells, mostly with the buffers that the resizer
 puts on the input and output ports (2,446 and 1,762), and detailed routing took 58:49 of the run at
 a peak of 5.5 GB.
@@ -789,8 +864,8 @@ with flops times its port delays from the clock arrival at one of its own flops
 ``erd_check_eval`` ran through every step and met +20.3 ps of hold slack at BC, and
 ``erd_ref_price`` passed the clock tree step with 240 hold buffers.
 
-The combinational tops have no clock tree, so the port model affects them only through the fixed
-941 ps between the input and output delays.
+The combinational tops have no clock tree, so the port model affects them only through their port
+budgets.
 
 Gate layout
 -----------

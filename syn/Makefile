@@ -83,17 +83,29 @@ BUDGET_TOPS_erd_order_table := erd_order_apply erd_order_reduce erd_order_resolv
 BUDGET_TOPS_erd_exposure := erd_position_check erd_credit_check erd_exposure_update \
 	erd_exposure_figures erd_bucket_update
 
+# The exposure flags reach the decision flops of erd_check_eval through its logic, so that unit is
+# mapped too and its delay from the flags becomes their output delay.
+BUDGET_LOADS_erd_exposure := erd_check_eval expo_eval_flags_l3
+
 .PHONY: port-budget
 
 port-budget: port-budget-erd_order_table port-budget-erd_exposure
 
 port-budget-%: $(UNIT_HOME)/%_budget/netlist.v
-	NETLIST=$< TOP=$* BUDGET_TOPS="$(BUDGET_TOPS_$*)" \
+	$(if $(BUDGET_LOADS_$*),$(MAKE) --no-print-directory unit-timing-$(firstword $(BUDGET_LOADS_$*)))
+	$(if $(BUDGET_LOADS_$*),NETLIST=$(UNIT_HOME)/$(firstword $(BUDGET_LOADS_$*))/netlist.v \
+	  TOP=$(firstword $(BUDGET_LOADS_$*)) LOAD_PORTS="$(wordlist 2,99,$(BUDGET_LOADS_$*))" \
+	  LOAD_FILE=$(UNIT_HOME)/$*_budget/loads.txt LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
+	  sta -no_init -no_splash -exit $(CURDIR)/port_load.tcl)
+	$(if $(BUDGET_LOADS_$*),LOAD_FILE=$(UNIT_HOME)/$*_budget/loads.txt) \
+	  NETLIST=$< TOP=$* BUDGET_TOPS="$(BUDGET_TOPS_$*)" \
 	  BUDGET_DIR=$(CURDIR)/budget LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
 	  BUDGET_SOURCE="make -C syn port-budget-$* UNIT_SIZE=$(UNIT_SIZE)" \
 	  BUDGET_COMMIT=$$(git -C $(ERD_ROOT) rev-parse --short HEAD) \
 	  sta -no_init -no_splash -exit $(CURDIR)/port_budget.tcl | tee $(UNIT_HOME)/$*_budget/budget.rpt
 
+# The netlist would otherwise be removed as an intermediate file when the timing step fails.
+.PRECIOUS: $(UNIT_HOME)/%_budget/netlist.v
 $(UNIT_HOME)/%_budget/netlist.v: $(addprefix $(ERD_ROOT)/,$(shell cat $(ERD_ROOT)/rtl/erd_gate.f))
 	@mkdir -p $(UNIT_HOME)/$*_budget
 	printf 'set_driving_cell %s\nset_load %s\n' $(call flow_value,SMALL,ABC_DRIVER_CELL) \

@@ -10,8 +10,9 @@ set sta_recovery_removal_checks_enabled 0
 
 # UNIT PORTS
 # Every input of an enclosing unit is a register output of the unit that drives it, so it is given
-# the slowest clock-to-output delay of the flops here. A path from a kept top to a unit output would
-# need the next unit's logic, so the script stops if there is one.
+# the slowest clock-to-output delay of the flops here. A unit output that feeds logic in the next
+# unit takes the delay of that logic from port_load.tcl. Any other path from a kept top to a unit
+# output would leave the next unit's logic out, so the script stops if there is one.
 set launch 0.0
 foreach pin [all_registers -edge_triggered -output_pins] {
   if {![string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
@@ -28,6 +29,17 @@ set unit_inputs [all_inputs -no_clocks]
 set_input_delay $launch -clock clk $unit_inputs
 set_output_delay 0 -clock clk [all_outputs]
 puts [format "unit inputs arrive at %.1f ps" $launch]
+set loaded_outputs {}
+if {[info exists ::env(LOAD_FILE)]} {
+  set loads [open $::env(LOAD_FILE)]
+  foreach {bus delay} [read $loads] {
+    set ports [get_ports "$bus\[*\]"]
+    set_output_delay $delay -clock clk $ports
+    lappend loaded_outputs {*}$ports
+    puts [format "unit output %s is sampled %.1f ps before the edge" $bus $delay]
+  }
+  close $loads
+}
 
 # KEPT INSTANCES
 set instances [dict create]
@@ -52,7 +64,13 @@ foreach cell [all_registers] {
   dict set registers [get_full_name $cell] 1
 }
 set unit_output_cells [dict create]
-foreach cell [get_fanin -to [all_outputs] -flat -only_cells] {
+set open_outputs {}
+foreach port [all_outputs] {
+  if {$port ni $loaded_outputs} {
+    lappend open_outputs $port
+  }
+}
+foreach cell [get_fanin -to $open_outputs -flat -only_cells] {
   if {![dict exists $registers [get_full_name $cell]]} {
     dict set unit_output_cells [get_full_name $cell] 1
   }

@@ -1,0 +1,35 @@
+foreach library $::env(LIBERTY_FILES) {
+  read_liberty $library
+}
+read_verilog $::env(NETLIST)
+link_design $::env(TOP)
+
+set clk_period 2353
+create_clock -name clk -period $clk_period [get_ports clk]
+set sta_recovery_removal_checks_enabled 0
+set_input_delay 0 -clock clk [all_inputs -no_clocks]
+
+# LOAD DELAYS
+# With the input launched at the clock edge, the period less its earliest required time is the
+# delay from the input to the flops that sample it, setup included. It becomes the output delay of
+# the unit that drives the input.
+set loads [open $::env(LOAD_FILE) w]
+foreach bus $::env(LOAD_PORTS) {
+  set earliest {}
+  foreach port [get_ports -quiet "$bus $bus\[*\]"] {
+    foreach transition {rise fall} {
+      set slack [get_property $port slack_max_$transition]
+      if {$slack ne "INF" && ($earliest eq {} || $slack < $earliest)} {
+        set earliest $slack
+      }
+    }
+  }
+  if {$earliest eq {}} {
+    puts "ERROR: $bus has no timed path in $::env(TOP)"
+    exit 1
+  }
+  set line [format "%s %.1f" $bus [expr {$clk_period - $earliest}]]
+  puts $loads $line
+  puts "$::env(TOP) $line"
+}
+close $loads
