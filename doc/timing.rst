@@ -334,7 +334,8 @@ script checks the last two:
 * A top between flops is given, on every path, the time between the latest arrival at its input
   and the earliest required time at its output, as measured in one run of its unit. The input
   delay, the top's share and the output delay therefore add up to at most the period, with the
-  unit's own logic as synthesized.
+  unit's own logic as synthesized. Where the unit run itself misses on a path, a top on it is given
+  less than its own delay in that run.
 * Where one kept top feeds another, each would be given the whole slack of their common path. The
   script looks for the output drivers of every kept top in the fan-in of every kept input. At both
   ends of such a chain the delay is set to the middle of the pin's slack, so the first top must be
@@ -360,6 +361,10 @@ script checks the last two:
      - 9426eab
      - 135.9 ps
      - No chain. ``expo_eval_flags_l3`` takes 242.9 ps to the flops of ``erd_check_eval``.
+
+The scripts do not report the unit's own slack. A separate OpenSTA query on each budget netlist,
+with the same clock and unit port delays, gives a worst slack of -94.0 ps in ``erd_order_table``,
+on a path through ``u_apply/insert_accept`` (see Unit layouts), and +354.1 ps in ``erd_exposure``.
 
 The RTL of the two commits is the same. Beside other builds, the netlist step took 5:14 at a peak
 of 0.52 GB for ``erd_order_table`` and 11:07 at 0.45 GB for ``erd_exposure`` (``/usr/bin/time``).
@@ -587,7 +592,9 @@ clone of the commit it names. The runs of commit 91db935 went in two queues, eac
 of the machine. A queue starts its next top only with 8 GB of memory available. The earlier runs
 were made one top at a time on four threads. ``syn/`` and the RTL of these tops are the same in
 commits ab6e5ad and 91db935, apart from one comment. The runs of commit 214feef predate the port
-delays of the current ``syn/constraint.sdc`` (see below). A figure marked with a step comes from
+delays of the current ``syn/constraint.sdc`` (see below), and those of the combinational tops before
+commit 9426eab predate the port budgets. The run of commit 9426eab was made alone among the layouts,
+with ``NUM_CORES`` at two on cores 0 to 5, beside other builds. A figure marked with a step comes from
 that step, because the run stopped before the final report.
 
 .. list-table:: Unit layouts at 4,096 entries
@@ -734,6 +741,20 @@ that step, because the run stopped before the final report.
      - 0
      - 1:10:58
      - 4.6 GB
+   * - ``erd_order_apply``
+     - 9426eab
+     - all steps
+     - 5,252
+     - 0
+     - 0
+     - 8.7%
+     - -36.1
+     - -36.1
+     - 72.9
+     - 0
+     - 0
+     - 0:41:36
+     - 1.9 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -793,6 +814,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 1:12:46
      - 4.82 GB
+   * - ``erd_order_apply``
+     - 9426eab
+     - 2
+     - 0:44:15
+     - 1.98 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
@@ -816,8 +842,27 @@ and -532 ps. In the gate the same logic runs inside one cycle from flops (the re
 layout do not model. The layout still counts as failed, because the constraints are the same for
 every top.
 
+With the port budgets (commit 9426eab), ``erd_order_apply`` is routed with every net and no
+router DRC violation and misses setup at WC by 36.1 ps at one endpoint, so it is still not met.
+The path of the earlier miss, from ``report_lane`` to ``order_reservation``, now meets. The failing
+path runs from ``shared_set`` (input delay 622.7 ps) through an ``AND3x4`` and an ``AND4x2`` to
+``insert_accept``, one of the chained outputs, which must be ready at 730.3 ps. That leaves
+107.6 ps, and the routed path takes 143.7 ps, of which 48.4 ps are the input and output buffers
+that the flow puts on the ports of a unit layout. The setup slack at WC was -68.4 ps after detailed
+placement, -46.6 ps after the clock tree and -41.3 ps after global routing.
+
+The budget of ``insert_accept`` is small because the unit run itself misses on that path. The
+worst path of the budget netlist of ``erd_order_table`` (-94.0 ps) runs from
+``ingress_all_report_w4[2]`` through ``u_apply/insert_accept`` and the notional compare of
+``u_report_proc`` to ``reservation_accept_l2[254]``. The chained pin meets at the middle of that
+negative slack, so ``erd_order_apply`` is given 47 ps less on it than its own delay in that
+netlist. The quick synthesis keeps the combinational tops as modules and maps them with ABC alone,
+so it is slower here than ``make synth``, which met setup at full size (+248.2 ps at
+``u_report_proc.release_l2[58]``). We did not time the budgets against a netlist of ``make synth``
+or of the synthesis of ``make pnr``.
+
 ``erd_position_check`` is routed with every net and no router DRC violation, but misses setup at WC
-by 412.5 ps, so it is not met. It missed by 590.8 ps after detailed placement, with a path of
+by 412.5 ps on commit 91db935, before the port budgets, so it is not met. It missed by 590.8 ps after detailed placement, with a path of
 1,532 ps from ``report_first`` to ``long_over``, and by 441.0 ps after the clock tree. It fails the
 same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
 ``round_q`` of ``erd_exposure`` and ``long_over`` loads ``long_over_q``, and ``make synth`` on
@@ -1177,8 +1222,10 @@ What was not run
   after them. The other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``,
   ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
   ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were not started.
-* No combinational sub-module was laid out with port delays taken from the flops that drive and
-  sample it in the gate, so the setup of the loop round is timed only by ``make synth``, before
-  placement.
+* Of the combinational tops, only ``erd_order_apply`` has been laid out with its port budget. The
+  budgets come from the quick synthesis of each unit with the tops kept as modules, not from a
+  netlist of ``make synth`` or of ``make pnr``, and the run of ``erd_order_table`` misses by 94.0 ps
+  there. The setup of the loop round with wires is timed only by the gate layout, which has not
+  finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
   tests, only those named above were run on a netlist, on seed 1.
