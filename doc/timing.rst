@@ -343,6 +343,11 @@ script checks the last two:
 * No kept top reaches a unit output other than ``expo_eval_flags_l3``, so no budget path runs into
   logic of another unit that the run does not see.
 
+Note that the layout of ``erd_check_eval`` still gives ``expo_eval_flags_l3`` the default input
+delay of 706 ps. The 242.9 ps that the exposure budget leaves for the reason logic behind that
+port is therefore not held in that layout, and the two layouts together could use more than the
+period on this path.
+
 .. list-table:: Port budget runs
    :header-rows: 1
    :widths: 26 10 14 50

@@ -169,6 +169,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   still running at this commit, erd_order_images and erd_report_proc were queued, and the other ten
   tops have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing,
   where it was stopped at about 11 GB while other builds held the machine.
+- The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
+  unit with the combinational tops kept as modules, not from the flow's netlist, and that run of
+  erd_order_table misses by 94.0 ps. The unit inputs are launched at the slowest clock-to-output
+  delay among the unit's own flops, which does not see the load that the driving flop has in other
+  units. The layout of erd_check_eval gives expo_eval_flags_l3 the default 706 ps input delay,
+  while the exposure budget leaves 242.9 ps for the logic behind it, so the two layouts together
+  do not hold that path to the period.
 - The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
