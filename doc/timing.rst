@@ -598,9 +598,10 @@ of the machine. A queue starts its next top only with 8 GB of memory available. 
 were made one top at a time on four threads. ``syn/`` and the RTL of these tops are the same in
 commits ab6e5ad and 91db935, apart from one comment. The runs of commit 214feef predate the port
 delays of the current ``syn/constraint.sdc`` (see below), and those of the combinational tops before
-commit 9426eab predate the port budgets. The run of commit 9426eab was made alone among the layouts,
-with ``NUM_CORES`` at two on cores 0 to 5, beside other builds. A figure marked with a step comes from
-that step, because the run stopped before the final report.
+commit 9426eab predate the port budgets. The runs of commits 9426eab and 3770c38 were made in a
+work tree at that commit, one after the other, with ``NUM_CORES`` at two on cores 0 to 5, beside
+other builds. Their RTL is that of commit e21a7b6. A figure marked with a step comes from that
+step, because the run stopped before the final report.
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
@@ -746,6 +747,20 @@ that step, because the run stopped before the final report.
      - 0
      - 1:10:58
      - 4.6 GB
+   * - ``erd_position_check``
+     - 3770c38
+     - all steps
+     - 24,332
+     - 0
+     - 0
+     - 22.6%
+     - 409.7
+     - 0.0
+     - 129.6
+     - 0
+     - 0
+     - 0:46:02
+     - 4.3 GB
    * - ``erd_order_apply``
      - 9426eab
      - all steps
@@ -824,6 +839,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 0:44:15
      - 1.98 GB
+   * - ``erd_position_check``
+     - 3770c38
+     - 2
+     - 0:47:49
+     - 4.50 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
@@ -866,10 +886,16 @@ so it is slower here than ``make synth``, which met setup at full size (+248.2 p
 ``u_report_proc.release_l2[58]``). We did not time the budgets against a netlist of ``make synth``
 or of the synthesis of ``make pnr``.
 
-``erd_position_check`` is routed with every net and no router DRC violation, but misses setup at WC
-by 412.5 ps on commit 91db935, before the port budgets, so it is not met. It missed by 590.8 ps after detailed placement, with a path of
-1,532 ps from ``report_first`` to ``long_over``, and by 441.0 ps after the clock tree. It fails the
-same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
+With the port budgets (commit 3770c38), ``erd_position_check`` meets every figure, with +409.7 ps
+of setup slack at WC and +129.6 ps of hold slack at BC. Its worst setup path runs from
+``same_position`` (input delay 160.7 ps) to ``short_positive`` (output delay 45.5 ps) and takes
+1,737.1 ps. The slack at WC was +354.8 ps after detailed placement, +351.4 ps after the clock tree
+and +283.1 ps after global routing.
+
+Before the port budgets, on commit 91db935, ``erd_position_check`` was routed with every net and no
+router DRC violation but missed setup at WC by 412.5 ps. It missed by 590.8 ps after detailed
+placement, with a path of 1,532 ps from ``report_first`` to ``long_over``, and by 441.0 ps after the
+clock tree, in the same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
 ``round_q`` of ``erd_exposure`` and ``long_over`` loads ``long_over_q``, and ``make synth`` on
 commit e4532a7 met setup at every endpoint of ``u_exposure`` (+448.2 ps at worst, at
 ``short_over_q``).
@@ -1227,7 +1253,8 @@ What was not run
   after them. The other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``,
   ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
   ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were not started.
-* Of the combinational tops, only ``erd_order_apply`` has been laid out with its port budget. The
+* Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out
+  with their port budgets. The
   budgets come from the quick synthesis of each unit with the tops kept as modules, not from a
   netlist of ``make synth`` or of ``make pnr``, and the run of ``erd_order_table`` misses by 94.0 ps
   there. The setup of the loop round with wires is timed only by the gate layout, which has not
