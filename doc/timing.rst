@@ -263,7 +263,8 @@ Every top gets the same constraints:
 * ``clk`` at 2,353 ps. A combinational top has no ``clk`` port and gets a virtual clock of that
   period for its port delays.
 * Every other input and every output has a maximum delay of 706 ps and a minimum delay of 20 ps
-  against ``clk``. The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
+  against ``clk``, except that a combinational sub-module takes its maximum delays from its unit
+  (see Port budgets below). The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
   are driven and sampled inside the gate by flops on the same clock tree as its own, so a unit with
   flops times them from the clock arrival at one of its flops (``-reference_pin``). That flop is the
   first by name among those that reach an output. Before the clock tree step this is the ideal
@@ -295,6 +296,91 @@ the step logs. WNS here is the signed worst slack. For a run that has not finish
 the last completed step, marks every figure with the step it comes from, and gives "not reached"
 for the rest. The script exits non-zero for such a run and for any report, log or metric that it
 cannot find or read, and names what is missing.
+
+Port budgets
+~~~~~~~~~~~~
+
+A combinational sub-module has no flops. In the gate each of its paths starts at flops in front of
+it and ends at flops behind it in the same cycle, so the 706 ps input and output delays left it
+941 ps where the unit gives it more on some paths and less on others. Each combinational layout
+top (the nine listed in ``BUDGET_TOPS`` of ``syn/config.mk``) therefore takes the maximum delays of
+its place in its unit. The clock stays at 2,353 ps and the minimum delays stay at 20 ps on every
+port, so the budget does not relax the clock.
+
+``make -C syn port-budget-<unit> UNIT_SIZE=PNR`` maps the enclosing unit (``erd_order_table`` or
+``erd_exposure``) as ``unit-timing`` does, with the combinational tops kept as modules and the rest
+flattened, and ``syn/port_budget.tcl`` times it with OpenSTA at 2,353 ps on the slow-corner
+libraries:
+
+* The input delay of a bus is the latest arrival at any of its bits.
+* The output delay of a bus is the period less the earliest required time of any of its bits at
+  the loads outside the top.
+* A top with two instances takes the worse of the two.
+* The inputs of both units are register outputs of the units that drive them (we read each driver
+  in the RTL), so they are launched at the slowest clock-to-output delay among the unit's own
+  flops.
+* ``expo_eval_flags_l3`` leaves ``erd_exposure`` without a flop and reaches the decision flops of
+  ``erd_check_eval`` through its reason logic. ``syn/port_load.tcl`` times that logic on the
+  ``unit-timing`` netlist of ``erd_check_eval`` and gives the port its delay as an output delay.
+  Every other unit output is a register output, and the script stops if a kept top reaches one.
+
+The delays are written to ``syn/budget/<top>.sdc``, and ``syn/constraint.sdc`` sources that file
+when ``syn/config.mk`` names the top. The fragment sets the maximum delays only. The fragments are
+generated, and each names the command and the commit it came from.
+
+The budgets must not add up to more than the period on any path. We rely on three points, and the
+script checks the last two:
+
+* A top between flops is given, on every path, the time between the latest arrival at its input
+  and the earliest required time at its output, as measured in one run of its unit. The input
+  delay, the top's share and the output delay therefore add up to at most the period, with the
+  unit's own logic as synthesized. Where the unit run itself misses on a path, a top on it is given
+  less than its own delay in that run.
+* Where one kept top feeds another, each would be given the whole slack of their common path. The
+  script looks for the output drivers of every kept top in the fan-in of every kept input. At both
+  ends of such a chain the delay is set to the middle of the pin's slack, so the first top must be
+  done by the time the second is taken to start, and the two share the slack.
+* No kept top reaches a unit output other than ``expo_eval_flags_l3``, so no budget path runs into
+  logic of another unit that the run does not see.
+
+Note that the layout of ``erd_check_eval`` still gives ``expo_eval_flags_l3`` the default input
+delay of 706 ps. The 242.9 ps that the exposure budget leaves for the reason logic behind that
+port is therefore not held in that layout, and the two layouts together could use more than the
+period on this path.
+
+.. list-table:: Port budget runs
+   :header-rows: 1
+   :widths: 26 10 14 50
+
+   * - Command
+     - RTL commit
+     - Unit inputs launched at
+     - Found
+   * - ``make -C syn port-budget-erd_order_table UNIT_SIZE=PNR``
+     - e21a7b6
+     - 135.8 ps
+     - One chain. Nine decision outputs of ``erd_order_apply`` (the accepts, the visit marks and
+       ``report_hit_reject``) feed eight inputs of ``erd_order_images``. The two instances of
+       ``erd_order_reduce`` and of ``erd_order_resolve`` meet on no path.
+   * - ``make -C syn port-budget-erd_exposure UNIT_SIZE=PNR``
+     - 9426eab
+     - 135.9 ps
+     - No chain. ``expo_eval_flags_l3`` takes 242.9 ps to the flops of ``erd_check_eval``.
+
+The scripts do not report the unit's own slack. A separate OpenSTA query on each budget netlist,
+with the same clock and unit port delays, gives a worst slack of -94.0 ps in ``erd_order_table``,
+on a path through ``u_apply/insert_accept`` (see Unit layouts), and +354.1 ps in ``erd_exposure``.
+
+The RTL of the two commits is the same. Beside other builds, the netlist step took 5:14 at a peak
+of 0.52 GB for ``erd_order_table`` and 11:07 at 0.45 GB for ``erd_exposure`` (``/usr/bin/time``).
+The timing step took 2:28 for ``erd_order_table`` and 4:59 at 0.61 GB for ``erd_exposure``,
+including the ``unit-timing`` run of ``erd_check_eval``.
+
+With the budgets, the worst paths of the two failed layouts get more room than the 941 ps they had.
+``erd_order_apply`` has 1,999 ps from ``report_lane`` (301.4 ps) to ``order_reservation``
+(52.4 ps), and ``erd_position_check`` has 2,130 ps from ``report_first`` (177.6 ps) to
+``long_over`` (45.1 ps). The chained outputs of ``erd_order_apply`` get less. ``insert_accept``
+must be ready 730.3 ps after the edge (output delay 1,622.7 ps).
 
 Size at 4,096 entries
 ---------------------
@@ -484,9 +570,8 @@ two sub-modules into the top level, so its count in ``make pnr`` is approximate.
 * Each loop unit also has logic of its own outside these sub-modules (14,855 cells in
   ``erd_exposure`` and 42,386 in ``erd_order_table`` in ``make pnr``), which is laid out only with
   the gate.
-* A combinational sub-module alone is timed only against its port delays (941 ps from an input to
-  an output). The round it belongs to crosses several of them, so these layouts check placement,
-  routing and hold, not the setup of the loop. The gate layout times the round.
+* A combinational sub-module is timed against the port budgets above, which take the logic around
+  it in its unit as synthesized. Only the gate layout times the whole round with wires.
 * ``erd_reset_sync`` is two flops and is not laid out alone.
 
 The next step for the two loop units is to lay each out with its sub-modules as macros, from the
@@ -512,8 +597,11 @@ clone of the commit it names. The runs of commit 91db935 went in two queues, eac
 of the machine. A queue starts its next top only with 8 GB of memory available. The earlier runs
 were made one top at a time on four threads. ``syn/`` and the RTL of these tops are the same in
 commits ab6e5ad and 91db935, apart from one comment. The runs of commit 214feef predate the port
-delays of the current ``syn/constraint.sdc`` (see below). A figure marked with a step comes from
-that step, because the run stopped before the final report.
+delays of the current ``syn/constraint.sdc`` (see below), and those of the combinational tops before
+commit 9426eab predate the port budgets. The runs of commits 9426eab and 3770c38 were made in a
+work tree at that commit, one after the other, with ``NUM_CORES`` at two on cores 0 to 5, beside
+other builds. Their RTL is that of commit e21a7b6. A figure marked with a step comes from that
+step, because the run stopped before the final report.
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
@@ -659,6 +747,34 @@ that step, because the run stopped before the final report.
      - 0
      - 1:10:58
      - 4.6 GB
+   * - ``erd_position_check``
+     - 3770c38
+     - all steps
+     - 24,332
+     - 0
+     - 0
+     - 22.6%
+     - 409.7
+     - 0.0
+     - 129.6
+     - 0
+     - 0
+     - 0:46:02
+     - 4.3 GB
+   * - ``erd_order_apply``
+     - 9426eab
+     - all steps
+     - 5,252
+     - 0
+     - 0
+     - 8.7%
+     - -36.1
+     - -36.1
+     - 72.9
+     - 0
+     - 0
+     - 0:41:36
+     - 1.9 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -718,13 +834,23 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 1:12:46
      - 4.82 GB
+   * - ``erd_order_apply``
+     - 9426eab
+     - 2
+     - 0:44:15
+     - 1.98 GB
+   * - ``erd_position_check``
+     - 3770c38
+     - 2
+     - 0:47:49
+     - 4.50 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
 
 ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_exposure_update`` and ``erd_order_resolve``
-are combinational, so their setup figure is the margin of their logic within the 941 ps left between
-the input and output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for
+are combinational. Their runs predate the port budgets, so their setup figure is the margin of
+their logic within the 941 ps left between the 706 ps input and output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for
 its 5,193 cells. Placement more than doubled its cells, mostly with the buffers that the resizer
 puts on the input and output ports (2,446 and 1,762), and detailed routing took 58:49 of the run at
 a peak of 5.5 GB.
@@ -741,10 +867,35 @@ and -532 ps. In the gate the same logic runs inside one cycle from flops (the re
 layout do not model. The layout still counts as failed, because the constraints are the same for
 every top.
 
-``erd_position_check`` is routed with every net and no router DRC violation, but misses setup at WC
-by 412.5 ps, so it is not met. It missed by 590.8 ps after detailed placement, with a path of
-1,532 ps from ``report_first`` to ``long_over``, and by 441.0 ps after the clock tree. It fails the
-same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
+With the port budgets (commit 9426eab), ``erd_order_apply`` is routed with every net and no
+router DRC violation and misses setup at WC by 36.1 ps at one endpoint, so it is still not met.
+The path of the earlier miss, from ``report_lane`` to ``order_reservation``, now meets. The failing
+path runs from ``shared_set`` (input delay 622.7 ps) through an ``AND3x4`` and an ``AND4x2`` to
+``insert_accept``, one of the chained outputs, which must be ready at 730.3 ps. That leaves
+107.6 ps, and the routed path takes 143.7 ps, of which 48.4 ps are the input and output buffers
+that the flow puts on the ports of a unit layout. The setup slack at WC was -68.4 ps after detailed
+placement, -46.6 ps after the clock tree and -41.3 ps after global routing.
+
+The budget of ``insert_accept`` is small because the unit run itself misses on that path. The
+worst path of the budget netlist of ``erd_order_table`` (-94.0 ps) runs from
+``ingress_all_report_w4[2]`` through ``u_apply/insert_accept`` and the notional compare of
+``u_report_proc`` to ``reservation_accept_l2[254]``. The chained pin meets at the middle of that
+negative slack, so ``erd_order_apply`` is given 47 ps less on it than its own delay in that
+netlist. The quick synthesis keeps the combinational tops as modules and maps them with ABC alone,
+so it is slower here than ``make synth``, which met setup at full size (+248.2 ps at
+``u_report_proc.release_l2[58]``). We did not time the budgets against a netlist of ``make synth``
+or of the synthesis of ``make pnr``.
+
+With the port budgets (commit 3770c38), ``erd_position_check`` meets every figure, with +409.7 ps
+of setup slack at WC and +129.6 ps of hold slack at BC. Its worst setup path runs from
+``same_position`` (input delay 160.7 ps) to ``short_positive`` (output delay 45.5 ps) and takes
+1,737.1 ps. The slack at WC was +354.8 ps after detailed placement, +351.4 ps after the clock tree
+and +283.1 ps after global routing.
+
+Before the port budgets, on commit 91db935, ``erd_position_check`` was routed with every net and no
+router DRC violation but missed setup at WC by 412.5 ps. It missed by 590.8 ps after detailed
+placement, with a path of 1,532 ps from ``report_first`` to ``long_over``, and by 441.0 ps after the
+clock tree, in the same way as ``erd_order_apply``. In the gate ``report_first`` comes from the flop
 ``round_q`` of ``erd_exposure`` and ``long_over`` loads ``long_over_q``, and ``make synth`` on
 commit e4532a7 met setup at every endpoint of ``u_exposure`` (+448.2 ps at worst, at
 ``short_over_q``).
@@ -789,8 +940,8 @@ with flops times its port delays from the clock arrival at one of its own flops
 ``erd_check_eval`` ran through every step and met +20.3 ps of hold slack at BC, and
 ``erd_ref_price`` passed the clock tree step with 240 hold buffers.
 
-The combinational tops have no clock tree, so the port model affects them only through the fixed
-941 ps between the input and output delays.
+The combinational tops have no clock tree, so the port model affects them only through their port
+budgets.
 
 Gate layout
 -----------
@@ -1102,8 +1253,11 @@ What was not run
   after them. The other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``,
   ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
   ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were not started.
-* No combinational sub-module was laid out with port delays taken from the flops that drive and
-  sample it in the gate, so the setup of the loop round is timed only by ``make synth``, before
-  placement.
+* Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out
+  with their port budgets. The
+  budgets come from the quick synthesis of each unit with the tops kept as modules, not from a
+  netlist of ``make synth`` or of ``make pnr``, and the run of ``erd_order_table`` misses by 94.0 ps
+  there. The setup of the loop round with wires is timed only by the gate layout, which has not
+  finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
   tests, only those named above were run on a netlist, on seed 1.
