@@ -193,7 +193,7 @@ prove() {
 }
 
 mutant() {
-  local id=$1 file line operator old new kind test dir suite at count result detail=""
+  local id=$1 file line operator old new kind test dir suite at count result proved="" detail=""
   IFS=$'\t' read -r id file line operator old new kind test < <(grep -P "^$id\t" "$table")
   dir=$out/$id
   rm -rf "$dir"
@@ -218,15 +218,21 @@ mutant() {
       'NR == line { if ($0 != ENVIRON["OLD"]) exit 1; $0 = ENVIRON["NEW"] } { print }' \
       "$dir/$file" > "$dir/mutated.sv"
     mv "$dir/mutated.sv" "$dir/$file"
-    result=$(build "$dir" "$suite" "$test")
-    case $result in passed*) result=$(run_all "$dir" "$suite" "$test") ;; esac
-    case $result in
-      passed*)
-        result="survived	${result#passed	}"
-        [ -z "$(proof "$id")" ] || result=$(prove "$dir" "$id")
+
+    # A row with a proof is proved first, because a proved fault cannot fail its test, so the
+    # build and the runs are needed only when the proof does not pass.
+    [ -z "$(proof "$id")" ] || proved=$(prove "$dir" "$id")
+    case $proved in
+      equivalent*) result=$proved ;;
+      *)
+        result=$(build "$dir" "$suite" "$test")
+        case $result in passed*) result=$(run_all "$dir" "$suite" "$test") ;; esac
+        case $result in
+          passed*) result=${proved:-"survived	${result#passed	}"} ;;
+          failed*) result="killed	${result#failed	}" ;;
+          crashed*) result="not-run	${result#crashed	}" ;;
+        esac
         ;;
-      failed*) result="killed	${result#failed	}" ;;
-      crashed*) result="not-run	${result#crashed	}" ;;
     esac
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$result$detail" "$test" "$suite" > "$dir/result"

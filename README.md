@@ -48,9 +48,9 @@ The interface, record formats, reject reasons and register map are specified in
   orders with live and requested terms, positions, credit with 96-bit notional and the in-loop fill
   release product, session and account token buckets. Four-entry write histories per state table
   give store-to-load forwarding.
-- Position values that never wrap: a fill leaves net at 2^47 - 1 or -2^47, a report leaves open buy
-  and open sell at 0 or 2^48 - 1, and an order that would take an open side past 2^48 - 1 is
-  rejected.
+- Position values that never wrap: the position checks take a limit past the range of net at the
+  range's end, a fill leaves net at 2^47 - 1 or -2^47, and a report leaves open buy and open sell
+  at 0 or 2^48 - 1.
 - Every table behind one RAM wrapper that registers its request and copies it per block of four
   macros, and every unit decoding its own copy of the window phase.
 - Register accesses to state tables in idle report slots, ahead of walker visits, refused when
@@ -107,9 +107,11 @@ fewer tests and proofs, and 60ec082 was not run on two cores (see Known issues).
 make mutants fits because each row builds on one compile job with ccache (installed by .ci/run)
 serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
 the top-level and open-order testbenches are verilated without the passes that would change the
-model's shared class header (for make test too, so that its builds fill the cache), and a row stops
-at the first seed that kills it. A top-level run that hangs is stopped by the testbench watchdog at
-the cycle bound that dv/tests/test_list gives it. A proof is limited to 600 s on one core.
+model's shared class header (for make test too, so that its builds fill the cache), a row stops
+at the first seed that kills it, and a row listed in dv/mutants/equivalent.tsv is proved before it
+is built, so that it is built and run only when its proof does not pass. A top-level run that hangs
+is stopped by the testbench watchdog at the cycle bound that dv/tests/test_list gives it. A proof is
+limited to 600 s on one core.
 
 make pnr lays out the whole gate with every table cut to 4,096 entries. At that size the gate still
 has 602,631 cells, far more than routes on a 24 GB machine, so its units are also laid out one at a
@@ -231,7 +233,8 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   because a visit that marks nothing shows at no port (walk_write_passed checks that count). A
   return through set 0 that needs a WRITE's lap is checked against the WRITE's slot once the gate
   cancel's audit record gives its visit, and only against the WRITE's acceptance when that record
-  is dropped.
+  is dropped. The model places the report slot of a state-table command that the next command
+  follows within four cycles, but does not judge that command's response time.
 - Once the audit sink has held a beat, the scoreboard matches audit records by search and accepts a
   gap flag with no record missing, so random traffic under audit backpressure is checked for the
   order and content of the records and the AUDIT_DROPS total, but not for whether each drop found
