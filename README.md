@@ -100,11 +100,10 @@ build/ccache, so make mutants takes its baselines from the objects that make tes
 
 A run of .ci/run from a clean clone of commit 60ec082 with an empty HOME, on four cores (taskset -c
 0-3) of a machine that two layouts and a gate-level run shared, took 5,653 s and 266 CPU-minutes.
-Every target passed except make mutants, whose m34 proof timed out (see Known issues). On two cores,
-a run of commit d0b8f4c took 5,921 s and 170 CPU-minutes, and every target passed. That commit has
-fewer tests and proofs, and 60ec082 was not run on two cores (see Known issues).
+Every target passed except make mutants, whose m34 proof timed out. On two cores, a run of commit
+e21a7b6 took 9,287 s and 274 CPU-minutes, over the 7,200 s limit (see Known issues).
 
-make mutants fits because each row builds on one compile job with ccache (installed by .ci/run)
+make mutants is kept short because each row builds on one compile job with ccache (installed by .ci/run)
 serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
 the top-level and open-order testbenches are verilated without the passes that would change the
 model's shared class header (for make test too, so that its builds fill the cache), a row stops
@@ -201,16 +200,19 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   there whatever its watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use,
   and its traffic (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill
   2,048 at that size. This comes from reading the tests and has not been run.
-- The CPU time of .ci/run was 266 CPU-minutes in the rehearsal of commit 60ec082, against 176 for
-  commit c688aef, with 20 more top-level runs and four more mutant rows. Both runs shared the
-  machine with layouts, and this one with more builds, so part of the rise may be contention. A run
-  on two cores could exceed the 7,200 s CI limit and has not been measured. In that rehearsal the
-  eqy proof of m34 timed out at its 600 s limit with four rows running on four loaded cores. It
-  passed in 375 s alone on two cores and in 274 s in an earlier run beside a layout, so the limit
-  leaves little margin under load. The open-order unit testbench is verilated without the life, DFG
-  and localize passes (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class
-  header and recompiled it whole. That took make mutants ROWS="m37 m49 m50" from 724 to 182 s of
-  CPU.
+- .ci/run does not fit the 7,200 s CI limit on two cores. A run of commit e21a7b6 from a clean
+  clone with an empty HOME, on two cores (taskset -c 6,7), took 9,287 s and 274 CPU-minutes, and
+  every target passed: the top-level build and list took about 100 minutes and make mutants 3,625 s
+  with two rows at a time (6,263 s of CPU in the rows). The other six cores ran helper builds, which
+  held all the memory for part of the first hour, so the figure is high by an unmeasured amount,
+  but the CPU time alone is more than twice the limit's 7,200 s per core. On eight idle cores the
+  same commit passed CI in 2,896 s. Since then the equivalence proofs run before their rows are
+  built, which saves six row builds, and the test list has grown. The largest costs are the
+  top-level testbench build (about 1,000 s of CPU with an empty cache), the list of runs at -O0,
+  and one Verilator conversion and link of the whole testbench per top-level mutant row. The
+  open-order unit testbench is verilated without the life, DFG and localize passes
+  (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class header and recompiled it
+  whole. That took make mutants ROWS="m37 m49 m50" from 724 to 182 s of CPU.
 - Rows m44 and m46 (booth) and m45 (exposure) also change their testbench's class header, so each
   recompiles its testbench. The same passes turned off would cost more run time than they save
   (booth run 171 s instead of 47 s, exposure run 81 s instead of 59 s), so those testbenches keep
