@@ -103,8 +103,9 @@ A run of .ci/run from a clean clone of commit 60ec082 with an empty HOME, on fou
 Every target passed except make mutants, whose m34 proof timed out. On two cores, a run of commit
 e21a7b6 took 9,287 s and 274 CPU-minutes, over the 7,200 s limit (see Known issues).
 
-make mutants is kept short because each row builds on one compile job with ccache (installed by .ci/run)
-serving what a one-line fault leaves unchanged, the testbenches compile without C++ optimization,
+make mutants is kept short because each row builds on one compile job with ccache (installed by
+.ci/run) serving what a one-line fault leaves unchanged, the testbenches compile without C++
+optimization,
 the top-level and open-order testbenches are verilated without the passes that would change the
 model's shared class header (for make test too, so that its builds fill the cache), a row stops
 at the first seed that kills it, and a row listed in dv/mutants/equivalent.tsv is proved before it
