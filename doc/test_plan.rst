@@ -843,7 +843,7 @@ Results
 
 ``make coverage`` reports the runs of ``make test``, whose top-level build records line and
 cover-point coverage, so ``make ci`` runs the test list once for both. In a rehearsal of
-``.ci/run`` from a clean clone of commit 60ec082, all 169 runs of the test list passed and were
+``.ci/run`` from a clean clone of commit bda60fe, all 185 runs of the test list passed and were
 measured, and the target passed.
 
 .. list-table:: Measured coverage
@@ -856,14 +856,14 @@ measured, and the target passed.
      - Result
      - Target
    * - Lines in ``rtl/``
-     - 2,590
-     - 2,591
+     - 2,645
+     - 2,646
      - 100.0%
      - 90%
    * - Branches in ``rtl/``
-     - 1,282
-     - 1,291
-     - 99.3%
+     - 1,298
+     - 1,311
+     - 99.0%
      - 90%
    * - Cover points
      - 115
@@ -871,9 +871,11 @@ measured, and the target passed.
      - all hit
      - all hit
 
-The per-unit figures below come from the run before it, of 144 runs, which left the same count of
-lines and branches uncovered (1 and 9). They were not taken again on commit 60ec082. Every unit not
-at 100% in that run is listed with what its uncovered code needs.
+The per-unit figures below come from an earlier run of 144 runs, which left 1 line and 9 branches
+uncovered. The run of commit bda60fe left the same line and branches uncovered and four more
+branches, the bare returns of the range functions in ``erd_position_check.sv`` (lines 112, 113, 122
+and 123), which the tool does not count (see below). Every unit not at 100% is listed with what its
+uncovered code needs.
 
 .. list-table:: Units below 100%
    :header-rows: 1
@@ -892,6 +894,12 @@ at 100% in that run is listed with what its uncovered code needs.
      - 151/152
      - 55/57
      - Lines 89 and 95 and the return on line 96: taken, not counted (see below).
+   * - ``erd_position_check.sv``
+     - 128/128
+     - 20/24
+     - Lines 112, 113, 122 and 123: bare returns of ``net_limited`` and ``open_limited``.
+       position_range sends fills and reports past each bound and passes, but the tool does not
+       count such arms (see below).
    * - ``erd_exposure.sv``, ``erd_order_resolve.sv``
      - 169/169, 46/46
      - 43/45, 15/18

@@ -98,10 +98,9 @@ top-level tests and the proofs run side by side on the machine's cores, and then
 report runs beside make mutants. Every Verilator build compiles through one ccache folder,
 build/ccache, so make mutants takes its baselines from the objects that make test compiled.
 
-A run of .ci/run from a clean clone of commit 60ec082 with an empty HOME, on four cores (taskset -c
-0-3) of a machine that two layouts and a gate-level run shared, took 5,653 s and 266 CPU-minutes.
-Every target passed except make mutants, whose m34 proof timed out. On two cores, a run of commit
-e21a7b6 took 9,287 s and 274 CPU-minutes, over the 7,200 s limit (see Known issues).
+A run of .ci/run from a clean clone of commit bda60fe with an empty HOME, on the eight cores of an
+otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passed. On two cores, a
+run of commit e21a7b6 took 9,287 s and 274 CPU-minutes, over the 7,200 s limit (see Known issues).
 
 make mutants is kept short because each row builds on one compile job with ccache (installed by
 .ci/run) serving what a one-line fault leaves unchanged, the testbenches compile without C++
@@ -132,9 +131,9 @@ budgets are described in [doc/timing.rst](doc/timing.rst).
 | Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +248.2 ps after synthesis at full size, no failing endpoint (commit e4532a7) | make synth |
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
-| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit 60ec082, the longest in 235 s on four cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 34 live rows in the .ci/run rehearsal of commit 60ec082: 26 killed, 5 proved equivalent by eqy (m39, m42, m53, m54, m55), 2 waived with an argument from the code (m38, m41), and m34 (proved equivalent in earlier runs) timed out at the 600 s proof limit on four loaded cores, so that run failed. Run again alone on two cores, the m34 proof passed in 375 s | make mutants |
-| Coverage | 90% of lines and branches, every cover point | lines 2,590 of 2,591 (100.0%), branches 1,282 of 1,291 (99.3%), 115 of 115 cover points hit, over 169 passing runs in the .ci/run rehearsal of commit 60ec082 | make coverage |
+| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
+| Mutants | every live mutant killed or shown equivalent | 33 live rows in the .ci/run rehearsal of commit bda60fe: 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), 2 waived with an argument from the code (m38, m41). The line of m31 was changed by the position limit range, so that row is retired as line-gone | make mutants |
+| Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935) on 706 ps port delays. With the port budgets, erd_position_check met every figure (+409.7 ps setup at WC, +129.6 ps hold at BC, 0 DRC, 0 unrouted, commit 3770c38), and erd_order_apply missed setup at WC by 36.1 ps at one endpoint, with 0 DRC, 0 unrouted and +72.9 ps hold at BC (commit 9426eab). Two tops running, two queued, ten not started | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
