@@ -134,7 +134,7 @@ budgets are described in [doc/timing.rst](doc/timing.rst).
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 33 live rows in the .ci/run rehearsal of commit bda60fe: 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), 2 waived with an argument from the code (m38, m41). The line of m31 was changed by the position limit range, so that row is retired as line-gone | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935) on 706 ps port delays. With the port budgets, erd_position_check met every figure (+409.7 ps setup at WC, +129.6 ps hold at BC, 0 DRC, 0 unrouted, commit 3770c38), and erd_order_apply missed setup at WC by 36.1 ps at one endpoint, with 0 DRC, 0 unrouted and +72.9 ps hold at BC (commit 9426eab). Two tops running, two queued, ten not started | make pnr TOP=module, make pnr-row |
+| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935) on 706 ps port delays. With the port budgets, erd_position_check met every figure (+409.7 ps setup at WC, +129.6 ps hold at BC, 0 DRC, 0 unrouted, commit 3770c38), and erd_order_apply missed setup at WC by 36.1 ps at one endpoint, with 0 DRC, 0 unrouted and +72.9 ps hold at BC (commit 9426eab). The position range logic was added to erd_position_check after its layout and has not been laid out. erd_order_reduce and erd_ref_price were stopped before the end, and fourteen tops have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
 Seven of the 21 layout tops have been laid out to the end, and six of them met every figure.
@@ -169,10 +169,11 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   misses by 36.1 ps from shared_set to insert_accept, an output that feeds erd_order_images. The
   quick synthesis of erd_order_table from which the budget comes misses by 94.0 ps on a path
   through that output, and the two tops share that negative slack. The other seven combinational
-  tops have not been laid out with their budgets. erd_order_reduce and erd_ref_price were
-  still running at this commit, erd_order_images and erd_report_proc were queued, and the other ten
-  tops have not been started. A run of erd_ref_price on commit ab6e5ad reached detailed routing,
-  where it was stopped at about 11 GB while other builds held the machine.
+  tops have not been laid out with their budgets. The layout of erd_position_check is of its RTL
+  before the position range logic (commit e21a7b6), which adds about 5,700 cells to the module in
+  the quick synthesis. Runs of erd_order_reduce (in global routing, -237.3 ps after placement) and
+  erd_ref_price (in detailed routing at about 11 GB) were stopped before the end, and fourteen tops
+  have not been laid out.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
   unit with the combinational tops kept as modules, not from the flow's netlist, and that run of
   erd_order_table misses by 94.0 ps. The unit inputs are launched at the slowest clock-to-output
