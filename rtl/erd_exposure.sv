@@ -173,11 +173,6 @@ module erd_exposure
   logic short_sell_restricted_w3;
   logic short_sell_restricted_w4;
 
-  // A position limit beyond the range of net is taken at the range's end, so that the fills of
-  // accepted orders never take net past it. The account row keeps the value written.
-  localparam logic [POSITION_WIDTH-1:0] LONG_LIMIT_MAX = {1'b0, {(POSITION_WIDTH - 1) {1'b1}}};
-  localparam logic [POSITION_WIDTH-1:0] SHORT_LIMIT_MAX = {1'b1, {(POSITION_WIDTH - 1) {1'b0}}};
-
   always_ff @(posedge clk) begin
     if (phase[3] && ingress_all_order_w2.kind == EVENT_ORDER) begin
       credit_limit_w3 <= tables_all_order_account_w2.credit_limit;
@@ -189,9 +184,11 @@ module erd_exposure
     end
     if (phase[3] && ingress_all_order_w3.kind == EVENT_ORDER) begin
       credit_limit_w4          <= credit_limit_w3;
-      long_limit_w4            <= long_limit_w3 > LONG_LIMIT_MAX ? LONG_LIMIT_MAX : long_limit_w3;
-      short_limit_w4           <= short_limit_w3 > SHORT_LIMIT_MAX ? SHORT_LIMIT_MAX
-                                                                    : short_limit_w3;
+      // A limit beyond the range of net is taken at the range's end, 2^47 - 1 long and 2^47
+      // short, so that the fills of accepted orders never take net past it. The account row
+      // keeps the value written.
+      long_limit_w4            <= long_limit_w3 > POSITION_MAX ? POSITION_MAX : long_limit_w3;
+      short_limit_w4           <= short_limit_w3 > POSITION_MIN ? POSITION_MIN : short_limit_w3;
       burst_w4                 <= burst_w3;
       burst_less_one_w4        <= burst_w3 - 1'b1;
       burst_zero_w4            <= burst_w3 == '0;

@@ -14,8 +14,6 @@ module erd_exposure_figures
 
   localparam int POSITION_SUM_WIDTH = POSITION_WIDTH + 3;
   localparam logic [NOTIONAL_WIDTH-1:0] NOTIONAL_MAX = '1;
-  localparam logic signed [POSITION_WIDTH-1:0] POSITION_MAX = {1'b0, {(POSITION_WIDTH - 1) {1'b1}}};
-  localparam logic signed [POSITION_WIDTH-1:0] POSITION_MIN = {1'b1, {(POSITION_WIDTH - 1) {1'b0}}};
 
   // CREDIT USED
   logic [NOTIONAL_WIDTH-1:0] credit_before_sum;

@@ -68,6 +68,8 @@ package erd_pkg;
   localparam int unsigned UNIT_NOTIONAL_WIDTH = 64;  // |price| x multiplier
   localparam int unsigned NOTIONAL_WIDTH = 96;
   localparam int unsigned POSITION_WIDTH = 48;
+  localparam logic [POSITION_WIDTH-1:0] POSITION_MAX = {1'b0, {(POSITION_WIDTH - 1) {1'b1}}};
+  localparam logic [POSITION_WIDTH-1:0] POSITION_MIN = {1'b1, {(POSITION_WIDTH - 1) {1'b0}}};
   localparam int unsigned TOD_WIDTH = 64;
   localparam int unsigned SEQUENCE_WIDTH = 32;
   localparam int unsigned EPOCH_WIDTH = 32;

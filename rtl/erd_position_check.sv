@@ -42,12 +42,10 @@ module erd_position_check
   localparam int TERM_ROWS = 2;
 
   // RANGES
-  localparam logic [POSITION_WIDTH-1:0] NET_MAX = {1'b0, {(POSITION_WIDTH - 1) {1'b1}}};
-  localparam logic [POSITION_WIDTH-1:0] NET_MIN = {1'b1, {(POSITION_WIDTH - 1) {1'b0}}};
   localparam logic [POSITION_WIDTH-1:0] OPEN_MAX = '1;
-  localparam logic [W-1:0] NET_MIN_WIDE = {{(W - POSITION_WIDTH) {1'b1}}, NET_MIN};
-  localparam logic [W-1:0] NET_MAX_NEGATED = ~W'(NET_MAX) + W'(1);
-  localparam logic [W-1:0] NET_MAX_WIDE = W'(NET_MAX);
+  localparam logic [W-1:0] NET_MIN_WIDE = {{(W - POSITION_WIDTH) {1'b1}}, POSITION_MIN};
+  localparam logic [W-1:0] NET_MAX_NEGATED = ~W'(POSITION_MAX) + W'(1);
+  localparam logic [W-1:0] NET_MAX_WIDE = W'(POSITION_MAX);
   localparam logic [W-1:0] NET_MIN_NEGATED = W'(1) << (POSITION_WIDTH - 1);
 
   // TERMS
@@ -109,8 +107,8 @@ module erd_position_check
   endfunction
 
   function automatic logic [POSITION_WIDTH-1:0] net_limited(input logic [W-1:0] value);
-    if (net_high(value)) return NET_MAX;
-    if (net_low(value)) return NET_MIN;
+    if (net_high(value)) return POSITION_MAX;
+    if (net_low(value)) return POSITION_MIN;
     return value[POSITION_WIDTH-1:0];
   endfunction
 
@@ -385,7 +383,8 @@ module erd_position_check
 
   // IMAGES
   assign own_open = open_limited(value_sums[OWN]);
-  assign order_net = net_above ? NET_MAX : net_below ? NET_MIN : value_sums[0][POSITION_WIDTH-1:0];
+  assign order_net = net_above ? POSITION_MAX
+      : net_below ? POSITION_MIN : value_sums[0][POSITION_WIDTH-1:0];
   assign order_open_buy = buy_floor && !order_change.sell ? own_open : open_limited(value_sums[1]);
   assign order_open_sell = sell_floor && order_change.sell ? own_open : open_limited(value_sums[2]);
 
