@@ -52,26 +52,35 @@ UNIT_LIBS = $(call flow_value,SMALL,WC_NLDM_LIB_FILES)
 MACRO_LIBS = $(call flow_value,SMALL,ADDITIONAL_LIBS)
 DONT_USE = $(foreach cell,$(call flow_value,SMALL,DONT_USE_CELLS),-dont_use $(cell))
 
+# One unit mapped with an ideal clock: $(call unit_synth,folder,unit,read_slang options,commands
+# before synth,netlist). The port budgets map with the combinational tops kept as modules.
+UNIT_CLOCK_PERIOD := 2353
+
+define unit_synth
+@mkdir -p $(1)
+printf 'set_driving_cell %s\nset_load %s\n' $(call flow_value,SMALL,ABC_DRIVER_CELL) \
+  $(call flow_value,SMALL,ABC_LOAD_IN_FF) > $(1)/abc.constr
+cd $(ERD_ROOT) && TMPDIR=/tmp yosys -q -l $(1)/synth.log -p " \
+  read_liberty -lib $(UNIT_LIBS) $(MACRO_LIBS) ; \
+  read_slang -D SYNTHESIS $(if $(filter FULL,$(UNIT_SIZE)),,-D ERD_SIZE_$(UNIT_SIZE)) --ignore-assertions $(3) --top $(2) $$(tr '\n' ' ' < rtl/erd_gate.f) ; \
+  setattr -unset init ; \
+  hierarchy -check -top $(2) ; \
+  $(4) \
+  synth -flatten -noabc -top $(2) ; \
+  rename -wire -suffix _reg t:\$$_*DFF* ; \
+  dfflibmap $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
+  opt ; \
+  abc -D $(UNIT_CLOCK_PERIOD) -constr $(1)/abc.constr $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
+  opt_clean -purge ; \
+  tee -o $(1)/stat.txt stat $(addprefix -liberty ,$(UNIT_LIBS) $(MACRO_LIBS)) ; \
+  write_verilog -noattr -noexpr $(5)"
+endef
+
 unit-timing: $(addprefix unit-timing-,$(UNITS))
 
 unit-timing-%:
-	@mkdir -p $(UNIT_HOME)/$*
-	printf 'set_driving_cell %s\nset_load %s\n' $(call flow_value,SMALL,ABC_DRIVER_CELL) \
-	  $(call flow_value,SMALL,ABC_LOAD_IN_FF) > $(UNIT_HOME)/$*/abc.constr
-	cd $(ERD_ROOT) && TMPDIR=/tmp yosys -q -l $(UNIT_HOME)/$*/synth.log -p " \
-	  read_liberty -lib $(UNIT_LIBS) $(MACRO_LIBS) ; \
-	  read_slang -D SYNTHESIS $(if $(filter FULL,$(UNIT_SIZE)),,-D ERD_SIZE_$(UNIT_SIZE)) --ignore-assertions --top $* $$(tr '\n' ' ' < rtl/erd_gate.f) ; \
-	  setattr -unset init ; \
-	  hierarchy -check -top $* ; \
-	  synth -flatten -noabc -top $* ; \
-	  rename -wire -suffix _reg t:\$$_*DFF* ; \
-	  dfflibmap $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
-	  opt ; \
-	  abc -D 2353 -constr $(UNIT_HOME)/$*/abc.constr $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
-	  opt_clean -purge ; \
-	  tee -o $(UNIT_HOME)/$*/stat.txt stat $(addprefix -liberty ,$(UNIT_LIBS) $(MACRO_LIBS)) ; \
-	  write_verilog -noattr -noexpr $(UNIT_HOME)/$*/netlist.v"
-	NETLIST=$(UNIT_HOME)/$*/netlist.v TOP=$* CLOCK_PERIOD=2353 \
+	$(call unit_synth,$(UNIT_HOME)/$*,$*,,,$(UNIT_HOME)/$*/netlist.v)
+	NETLIST=$(UNIT_HOME)/$*/netlist.v TOP=$* CLOCK_PERIOD=$(UNIT_CLOCK_PERIOD) \
 	  LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
 	  sta -no_init -no_splash -exit $(CURDIR)/report_timing.tcl | tee $(UNIT_HOME)/$*/timing.rpt
 
@@ -94,11 +103,11 @@ port-budget: port-budget-erd_order_table port-budget-erd_exposure
 port-budget-%: $(UNIT_HOME)/%_budget/netlist.v
 	$(if $(BUDGET_LOADS_$*),$(MAKE) --no-print-directory unit-timing-$(firstword $(BUDGET_LOADS_$*)))
 	$(if $(BUDGET_LOADS_$*),NETLIST=$(UNIT_HOME)/$(firstword $(BUDGET_LOADS_$*))/netlist.v \
-	  TOP=$(firstword $(BUDGET_LOADS_$*)) LOAD_PORTS="$(wordlist 2,99,$(BUDGET_LOADS_$*))" \
+	  TOP=$(firstword $(BUDGET_LOADS_$*)) CLOCK_PERIOD=$(UNIT_CLOCK_PERIOD) LOAD_PORTS="$(wordlist 2,99,$(BUDGET_LOADS_$*))" \
 	  LOAD_FILE=$(UNIT_HOME)/$*_budget/loads.txt LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
 	  sta -no_init -no_splash -exit $(CURDIR)/port_load.tcl)
 	$(if $(BUDGET_LOADS_$*),LOAD_FILE=$(UNIT_HOME)/$*_budget/loads.txt) \
-	  NETLIST=$< TOP=$* BUDGET_TOPS="$(BUDGET_TOPS_$*)" \
+	  NETLIST=$< TOP=$* CLOCK_PERIOD=$(UNIT_CLOCK_PERIOD) BUDGET_TOPS="$(BUDGET_TOPS_$*)" \
 	  BUDGET_DIR=$(CURDIR)/budget LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
 	  BUDGET_SOURCE="make -C syn port-budget-$* UNIT_SIZE=$(UNIT_SIZE)" \
 	  BUDGET_COMMIT=$$(git -C $(ERD_ROOT) rev-parse --short HEAD) \
@@ -107,20 +116,4 @@ port-budget-%: $(UNIT_HOME)/%_budget/netlist.v
 # The netlist would otherwise be removed as an intermediate file when the timing step fails.
 .PRECIOUS: $(UNIT_HOME)/%_budget/netlist.v
 $(UNIT_HOME)/%_budget/netlist.v: $(addprefix $(ERD_ROOT)/,$(shell cat $(ERD_ROOT)/rtl/erd_gate.f))
-	@mkdir -p $(UNIT_HOME)/$*_budget
-	printf 'set_driving_cell %s\nset_load %s\n' $(call flow_value,SMALL,ABC_DRIVER_CELL) \
-	  $(call flow_value,SMALL,ABC_LOAD_IN_FF) > $(UNIT_HOME)/$*_budget/abc.constr
-	cd $(ERD_ROOT) && TMPDIR=/tmp yosys -q -l $(UNIT_HOME)/$*_budget/synth.log -p " \
-	  read_liberty -lib $(UNIT_LIBS) $(MACRO_LIBS) ; \
-	  read_slang -D SYNTHESIS $(if $(filter FULL,$(UNIT_SIZE)),,-D ERD_SIZE_$(UNIT_SIZE)) --ignore-assertions --keep-hierarchy --top $* $$(tr '\n' ' ' < rtl/erd_gate.f) ; \
-	  setattr -unset init ; \
-	  hierarchy -check -top $* ; \
-	  $(foreach top,$(BUDGET_TOPS_$*),select -assert-min 1 $(top)\$$* ; setattr -mod -set keep_hierarchy 1 $(top)\$$* ;) \
-	  synth -flatten -noabc -top $* ; \
-	  rename -wire -suffix _reg t:\$$_*DFF* ; \
-	  dfflibmap $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
-	  opt ; \
-	  abc -D 2353 -constr $(UNIT_HOME)/$*_budget/abc.constr $(addprefix -liberty ,$(UNIT_LIBS)) $(DONT_USE) ; \
-	  opt_clean -purge ; \
-	  tee -o $(UNIT_HOME)/$*_budget/stat.txt stat $(addprefix -liberty ,$(UNIT_LIBS) $(MACRO_LIBS)) ; \
-	  write_verilog -noattr -noexpr $@"
+	$(call unit_synth,$(UNIT_HOME)/$*_budget,$*,--keep-hierarchy,$(foreach top,$(BUDGET_TOPS_$*),select -assert-min 1 $(top)\$$* ; setattr -mod -set keep_hierarchy 1 $(top)\$$* ;),$@)

@@ -1,10 +1,6 @@
-foreach library $::env(LIBERTY_FILES) {
-  read_liberty $library
-}
-read_verilog $::env(NETLIST)
-link_design $::env(TOP)
+source [file join [file dirname [info script]] read_netlist.tcl]
 
-set clk_period 2353
+set clk_period $::env(CLOCK_PERIOD)
 create_clock -name clk -period $clk_period [get_ports clk]
 set sta_recovery_removal_checks_enabled 0
 set_input_delay 0 -clock clk [all_inputs -no_clocks]

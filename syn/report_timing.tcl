@@ -1,8 +1,4 @@
-foreach library $::env(LIBERTY_FILES) {
-  read_liberty $library
-}
-read_verilog $::env(NETLIST)
-link_design $::env(TOP)
+source [file join [file dirname [info script]] read_netlist.tcl]
 
 if {[info exists ::env(SDC_FILE)]} {
   read_sdc $::env(SDC_FILE)
