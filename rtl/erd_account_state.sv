@@ -211,10 +211,10 @@ module erd_account_state
 
   // DECISION, L4
   // Both lanes on one row: the later image carries both changes, so the earlier write is dropped.
-  // This push and write-back repeat erd_table_banks for one way, but a rejected order also writes
-  // its bucket here. Sharing it would add an outcome select on the order image of the open-order
-  // and position tables, and a second select of this module's images on decision_l4, because the
-  // flow's synthesis keeps erd_table_banks as a module of its own.
+  // The push and write-back stay apart from erd_table_banks because here a rejected order writes
+  // its bucket and the order lane picks its image and write flag by outcome. Sharing would need a
+  // second form of that module's order lane. The layout synthesis does not flatten it, so the row
+  // selects of both lanes on decision_l4 would be built twice, there and for the resolve.
   logic same_row;
   logic [LANES-1:0] dropped;
 
