@@ -93,7 +93,8 @@ BUDGET_TOPS_erd_exposure := erd_position_check erd_credit_check erd_exposure_upd
 	erd_exposure_figures erd_bucket_update
 
 # The exposure flags reach the decision flops of erd_check_eval through its logic, so that unit is
-# mapped too and its delay from the flags becomes their output delay.
+# mapped too. The flags path is split once, and the split becomes their output delay here and their
+# input delay in budget/erd_check_eval.sdc.
 BUDGET_LOADS_erd_exposure := erd_check_eval expo_eval_flags_l3
 
 .PHONY: port-budget

@@ -49,9 +49,11 @@ UTILIZATION_erd_exposure_update = 2
 
 # PORT BUDGETS
 # A combinational top takes its port delays from the flops around it in its unit (make -C syn
-# port-budget). The clock stays at 2,353 ps.
+# port-budget). erd_check_eval takes the input delay of expo_eval_flags_l3 from the same run of
+# erd_exposure, so both layouts split that path at one point. The clock stays at 2,353 ps.
 BUDGET_TOPS := erd_order_apply erd_order_reduce erd_order_resolve erd_order_images \
-	erd_position_check erd_credit_check erd_exposure_update erd_exposure_figures erd_bucket_update
+	erd_position_check erd_credit_check erd_exposure_update erd_exposure_figures erd_bucket_update \
+	erd_check_eval
 ifneq ($(filter $(ERD_TOP),$(BUDGET_TOPS)),)
 export ERD_PORT_BUDGET = $(ERD_ROOT)/syn/budget/$(ERD_TOP).sdc
 endif

@@ -34,7 +34,8 @@ set_output_delay -min $io_min_delay -clock clk {*}$port_reference [all_outputs]
 
 # PORT BUDGETS
 # A combinational top without flops replaces the maximum delays above with the arrival and
-# required times of its ports inside its unit. The minimum delays stay.
+# required times of its ports inside its unit. erd_check_eval replaces the delay of the exposure
+# flags with their split, timed from port_reference as above. The minimum delays stay.
 if {[info exists ::env(ERD_PORT_BUDGET)]} {
   source $::env(ERD_PORT_BUDGET)
 }

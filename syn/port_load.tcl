@@ -7,8 +7,8 @@ set_input_delay 0 -clock clk [all_inputs -no_clocks]
 
 # LOAD DELAYS
 # With the input launched at the clock edge, the period less its earliest required time is the
-# delay from the input to the flops that sample it, setup included. It becomes the output delay of
-# the unit that drives the input.
+# delay from the input to the flops that sample it, setup included. port_budget.tcl splits the path
+# between this unit and the unit that drives the input.
 set loads [open $::env(LOAD_FILE) w]
 foreach bus $::env(LOAD_PORTS) {
   set earliest {}
@@ -24,8 +24,8 @@ foreach bus $::env(LOAD_PORTS) {
     puts "ERROR: $bus has no timed path in $::env(TOP)"
     exit 1
   }
-  set line [format "%s %.1f" $bus [expr {$clk_period - $earliest}]]
+  set line [format "%s %s %.1f" $::env(TOP) $bus [expr {$clk_period - $earliest}]]
   puts $loads $line
-  puts "$::env(TOP) $line"
+  puts $line
 }
 close $loads
