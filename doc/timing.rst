@@ -264,7 +264,8 @@ Every top gets the same constraints:
   period for its port delays.
 * Every other input and every output has a maximum delay of 706 ps and a minimum delay of 20 ps
   against ``clk``, except that a combinational sub-module takes its maximum delays from its unit
-  (see Port budgets below). The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
+  and ``erd_check_eval`` takes the input delay of ``expo_eval_flags_l3`` from ``erd_exposure`` (see
+  Port budgets below). The gate's ports are timed from the clock edge at its ``clk`` port. A unit's ports
   are driven and sampled inside the gate by flops on the same clock tree as its own, so a unit with
   flops times them from the clock arrival at one of its flops (``-reference_pin``). That flop is the
   first by name among those that reach an output. Before the clock tree step this is the ideal
@@ -302,9 +303,9 @@ Port budgets
 
 A combinational sub-module has no flops. In the gate each of its paths starts at flops in front of
 it and ends at flops behind it in the same cycle, so the 706 ps input and output delays left it
-941 ps where the unit gives it more on some paths and less on others. Each combinational layout
-top (the nine listed in ``BUDGET_TOPS`` of ``syn/config.mk``) therefore takes the maximum delays of
-its place in its unit. The clock stays at 2,353 ps and the minimum delays stay at 20 ps on every
+941 ps where the unit gives it more on some paths and less on others. Each of the nine
+combinational layout tops in ``BUDGET_TOPS`` of ``syn/config.mk`` therefore takes the maximum delays
+of its place in its unit. The clock stays at 2,353 ps and the minimum delays stay at 20 ps on every
 port, so the budget does not relax the clock.
 
 ``make -C syn port-budget-<unit> UNIT_SIZE=PNR`` maps the enclosing unit (``erd_order_table`` or
@@ -319,9 +320,7 @@ libraries:
 * The inputs of both units are register outputs of the units that drive them (we read each driver
   in the RTL), so they are launched at the slowest clock-to-output delay among the unit's own
   flops.
-* ``expo_eval_flags_l3`` leaves ``erd_exposure`` without a flop and reaches the decision flops of
-  ``erd_check_eval`` through its reason logic. ``syn/port_load.tcl`` times that logic on the
-  ``unit-timing`` netlist of ``erd_check_eval`` and gives the port its delay as an output delay.
+* ``expo_eval_flags_l3`` is split with ``erd_check_eval`` (see Paths between layout tops below).
   Every other unit output is a register output, and the script stops if a kept top reaches one.
 
 The delays are written to ``syn/budget/<top>.sdc``, and ``syn/constraint.sdc`` sources that file
@@ -343,11 +342,6 @@ script checks the last two:
 * No kept top reaches a unit output other than ``expo_eval_flags_l3``, so no budget path runs into
   logic of another unit that the run does not see.
 
-Note that the layout of ``erd_check_eval`` still gives ``expo_eval_flags_l3`` the default input
-delay of 706 ps. The 242.9 ps that the exposure budget leaves for the reason logic behind that
-port is therefore not held in that layout, and the two layouts together could use more than the
-period on this path.
-
 .. list-table:: Port budget runs
    :header-rows: 1
    :widths: 26 10 14 50
@@ -363,24 +357,126 @@ period on this path.
        ``report_hit_reject``) feed eight inputs of ``erd_order_images``. The two instances of
        ``erd_order_reduce`` and of ``erd_order_resolve`` meet on no path.
    * - ``make -C syn port-budget-erd_exposure UNIT_SIZE=PNR``
-     - 9426eab
+     - a518104
      - 135.9 ps
-     - No chain. ``expo_eval_flags_l3`` takes 242.9 ps to the flops of ``erd_check_eval``.
+     - No chain. ``expo_eval_flags_l3`` arrives at 540.1 ps and takes 242.9 ps to the flops of
+       ``erd_check_eval``, so it is split at 1,325.1 ps.
 
 The scripts do not report the unit's own slack. A separate OpenSTA query on each budget netlist,
-with the same clock and unit port delays, gives a worst slack of -94.0 ps in ``erd_order_table``,
-on a path through ``u_apply/insert_accept`` (see Unit layouts), and +354.1 ps in ``erd_exposure``.
+with the same clock and unit port delays (242.9 ps on ``expo_eval_flags_l3``), gives a worst slack
+of -94.0 ps in ``erd_order_table``, on a path through ``u_apply/insert_accept`` (see Unit layouts),
+and +361.8 ps in ``erd_exposure``, at ``report_open_low_q``. The run of ``erd_exposure`` on commit
+9426eab, before the position range logic, gave +354.1 ps.
 
-The RTL of the two commits is the same. Beside other builds, the netlist step took 5:14 at a peak
-of 0.52 GB for ``erd_order_table`` and 11:07 at 0.45 GB for ``erd_exposure`` (``/usr/bin/time``).
-The timing step took 2:28 for ``erd_order_table`` and 4:59 at 0.61 GB for ``erd_exposure``,
-including the ``unit-timing`` run of ``erd_check_eval``.
+Beside other builds, the netlist step took 5:14 at a peak of 0.52 GB for ``erd_order_table`` on
+commit e21a7b6 (``/usr/bin/time``). On commit a518104 it took 3:26 for ``erd_exposure``, and the
+timing step took 1:32, including the ``unit-timing`` run of ``erd_check_eval``. Their memory was
+not measured.
 
 With the budgets, the worst paths of the two failed layouts get more room than the 941 ps they had.
 ``erd_order_apply`` has 1,999 ps from ``report_lane`` (301.4 ps) to ``order_reservation``
-(52.4 ps), and ``erd_position_check`` has 2,130 ps from ``report_first`` (177.6 ps) to
-``long_over`` (45.1 ps). The chained outputs of ``erd_order_apply`` get less. ``insert_accept``
-must be ready 730.3 ps after the edge (output delay 1,622.7 ps).
+(52.4 ps), and ``erd_position_check`` has 2,126.6 ps from ``report_first`` (181.2 ps) to
+``long_over`` (45.2 ps), against 2,130.3 ps in the budget of commit 9426eab with which it was laid
+out. The chained outputs of ``erd_order_apply`` get less. ``insert_accept`` must be ready 730.3 ps
+after the edge (output delay 1,622.7 ps).
+
+Paths between layout tops
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A path that leaves one layout top without passing a flop and ends at flops in another top is timed
+in both layouts. Each layout must see the same split point on it, or the two together can take
+more than the period. Inside a unit the chained kept tops are split as above. One path crosses two
+units. ``expo_eval_flags_l3`` leaves ``erd_exposure`` from the L2 registers through
+``erd_exposure_update`` and the flag logic of the unit, and reaches the decision flops of
+``erd_check_eval`` through its reason logic.
+
+``make -C syn port-budget-erd_exposure UNIT_SIZE=PNR`` splits that path in the same run that writes
+the exposure budgets:
+
+* ``syn/port_load.tcl`` times the reason logic on the ``unit-timing`` netlist of ``erd_check_eval``
+  with the flags launched at the edge. The period less the earliest required time of any flag bit is
+  the delay behind the port (L, setup included).
+* ``syn/port_budget.tcl`` takes the latest arrival at any flag bit inside ``erd_exposure`` with its
+  sub-modules (A).
+* The split point is the middle of the slack, S = (A + 2,353 - L) / 2. In the exposure run the port
+  gets an output delay of 2,353 - S, and the budgets of the kept tops on the path follow from it.
+  S is written once, as the input delay of ``expo_eval_flags_l3`` in
+  ``syn/budget/erd_check_eval.sdc``, which ``syn/config.mk`` gives to the ``erd_check_eval``
+  layout.
+
+That input delay is timed from the reference flop of ``syn/constraint.sdc``, like the default
+delays, so the fragment refers to ``port_reference`` and is only read through that file. Every
+other port of ``erd_check_eval`` keeps the default delays. The two sides add up to the period, and
+each has half of the slack of the path as synthesized.
+
+.. list-table:: Split of ``expo_eval_flags_l3``, commit a518104
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Figure
+     - Value
+   * - Arrival at the port inside ``erd_exposure`` (A)
+     - 540.1 ps
+   * - Reason logic of ``erd_check_eval``, setup included (L)
+     - 242.9 ps
+   * - Split point, input delay in ``erd_check_eval`` (S)
+     - 1,325.1 ps
+   * - Output delay of the port in the exposure run
+     - 1,027.9 ps
+   * - Slack from the flags in the ``unit-timing`` netlist of ``erd_check_eval`` with
+       ``syn/constraint.sdc`` and the fragment (at ``eval_kill_accept_l4``)
+     - +785.0 ps
+
+The split takes room from ``erd_exposure_update``. Its outputs ``order_found`` and
+``order_position_room`` feed the flags, and their output delays went from 299.8 and 296.6 ps to
+1,084.7 and 1,081.4 ps. ``erd_exposure_update`` was laid out on the default delays and has not been
+laid out with either budget.
+
+The slack check above read ``syn/constraint.sdc`` with the fragment, as the layout does. The same
+netlist misses by 553.6 ps from ``ingress_all_order_w2[248]`` to
+``u_static_checks.reference_age_w2[63]``, with or without the fragment. The quick synthesis maps
+the unit without its port delays, and the layout of ``erd_check_eval`` on the default delays met
+setup.
+
+Some paths cross two layout tops with a budget on one side only. In each, a kept combinational top
+meets a top with flops, whose layout keeps the default delays on the ports between them. The
+budget counts the logic of the other top as synthesized, while its layout can use up to 1,647 ps
+for it.
+
+.. list-table:: Paths with a budget on one side only
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Path
+     - Budgeted side
+     - Other layout
+   * - ``erd_exposure_update`` into the image ports of ``erd_position_table``
+     - output delays of 349.6 ps (``position_order_image``), 272.5 ps (``position_order_writes``),
+       136.7 ps (``position_order_way``), 431.0 ps (``position_report_image``), 90.2 ps
+       (``position_report_writes``) and 49.7 ps (``position_report_way``)
+     - 706 ps input delay
+   * - ``erd_exposure_update`` into ``image`` and ``image_writes`` of ``erd_account_state``
+     - output delays of 49.9 ps (``account_image``) and 92.9 ps (``account_image_writes``)
+     - 706 ps input delay
+   * - ``erd_order_apply`` into the ``_l1`` decision inputs of ``erd_report_proc``
+     - output delays of 131.9 ps (``report_hit_accept``) and 119.7 ps (``cancel_accept``). The
+       outputs chained to ``erd_order_images`` (``report_hit_reject``, ``insert_accept`` and
+       ``replace_accept``) take the worse of both loads.
+     - 706 ps input delay
+   * - ``lookup_hit`` and ``lookup_row`` of ``erd_fwd_history`` (in ``erd_table_banks``) through
+       the row merge into ``rows`` of ``erd_order_reduce``
+     - 1,084.5 ps input delay on ``rows``
+     - 706 ps on ``lookup_index`` and on both outputs
+
+The figures of ``erd_order_table`` are from its run on commit e21a7b6. The outputs of
+``erd_position_table``, ``erd_account_state`` and ``erd_report_proc`` that feed kept tops are
+register outputs, so the only term their layouts add is the route from the flop to the port. The
+budgets take it as the unit launch time (see Known issues in ``README.md``).
+
+We have not split these four paths. The flopped tops are flattened in the budget netlists, so
+their pins are not seen there, and keeping them as modules would change the mapping from which
+every budget of the unit comes. The two in ``erd_order_table`` would also need a new run of
+``port-budget-erd_order_table``, which was not made.
 
 Size at 4,096 entries
 ---------------------
@@ -1253,6 +1349,8 @@ What was not run
   after them. The other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``,
   ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
   ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were not started.
+* ``erd_check_eval`` has not been laid out with the split of ``expo_eval_flags_l3``. Its
+  layout on the default delays predates the split.
 * Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out
   with their port budgets. The
   budgets come from the quick synthesis of each unit with the tops kept as modules, not from a

@@ -90,7 +90,7 @@ Test command: `make ci`
 | make model, make model-variants | the Murphi models and their fault variants (outside CI) |
 | make synth | the OpenROAD flow's synthesis of the full-size gate and its setup timing (outside CI) |
 | make pnr, make pnr TOP=module | the OpenROAD flow's layout at 4,096 entries of the gate or of one layout top, and make pnr-row TOP=module prints its figures (outside CI) |
-| make -C syn port-budget UNIT_SIZE=PNR | the port delays of the combinational layout tops, timed inside erd_order_table and erd_exposure and written to syn/budget (outside CI) |
+| make -C syn port-budget UNIT_SIZE=PNR | the port delays of the combinational layout tops, timed inside erd_order_table and erd_exposure, and the input delay of expo_eval_flags_l3 in erd_check_eval, written to syn/budget (outside CI) |
 | make gls | the gate-level test of the 4,096-entry netlist from the flow's synthesis, or NETLIST=file: a reset check from X in Icarus and the top-level tests of GLS_TESTS (smoke by default) in Verilator (outside CI). GLS_PARTS=reset or GLS_PARTS=runs runs one part alone |
 
 make ci runs lint, elab, test, formal, coverage and mutants. Lint and elaboration, the unit and
@@ -116,8 +116,9 @@ make pnr lays out the whole gate with every table cut to 4,096 entries. At that 
 has 602,631 cells, far more than routes on a 24 GB machine, so its units are also laid out one at a
 time from the same config.mk and constraint.sdc, and erd_exposure and erd_order_table by their
 sub-modules. A combinational sub-module takes its maximum port delays from the flops around it in
-its unit (syn/budget), and every other top has 706 ps. The layout tops, their sizes and the port
-budgets are described in [doc/timing.rst](doc/timing.rst).
+its unit (syn/budget). The path from expo_eval_flags_l3 of erd_exposure to the flops of
+erd_check_eval is split at one point, which both budgets use. Every other port has 706 ps. The
+layout tops, their sizes and the port budgets are described in [doc/timing.rst](doc/timing.rst).
 
 ## Measured results
 
@@ -178,9 +179,15 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   unit with the combinational tops kept as modules, not from the flow's netlist, and that run of
   erd_order_table misses by 94.0 ps. The unit inputs are launched at the slowest clock-to-output
   delay among the unit's own flops, which does not see the load that the driving flop has in other
-  units. The layout of erd_check_eval gives expo_eval_flags_l3 the default 706 ps input delay,
-  while the exposure budget leaves 242.9 ps for the logic behind it, so the two layouts together
-  do not hold that path to the period.
+  units. Four paths between a combinational top and a top with flops (two in each of erd_exposure
+  and erd_order_table) are budgeted on the combinational side only, and the layout of the other top
+  keeps the default 706 ps there (doc/timing.rst).
+- expo_eval_flags_l3 is split between erd_exposure and erd_check_eval at 1,325.1 ps, the
+  middle of the slack of its path (make -C syn port-budget-erd_exposure UNIT_SIZE=PNR, commit
+  a518104), and the erd_check_eval layout reads that input delay from syn/budget/erd_check_eval.sdc.
+  The layout of erd_check_eval has not been run again with it. Its last run had the default 706 ps
+  on the flags. The split also tightens the output delays of order_found and order_position_room of
+  erd_exposure_update from about 300 ps to about 1,085 ps.
 - The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
