@@ -912,3 +912,95 @@ them. They are ``erd_exposure.sv`` 98 and 107, ``erd_order_resolve.sv`` 104 to 1
 less the count of the arm's ``else`` gives the times the arm was taken, and it is above zero for
 every one of them. The ``if`` arm at ``erd_exposure_figures.sv`` 95 is the same case. It was taken
 only for the positive clamp.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row is a one-line
+fault in a design file and names the test that must fail on it. ``dv/mutants/draw.sh`` draws the
+rows with ``shuf`` from a fixed seed over every unit but the package and the top level, and keeps
+at least 15 live rows of each kind (control and data). ``make mutants`` applies each live row to a
+copy of ``rtl/`` under the build folder and runs its test, a unit testbench once or a top-level
+test on every seed that the test has in ``dv/tests/test_list``. A row is judged as follows:
+
+- killed, when its test fails with the fault and passes without it,
+- equivalent, when its eqy proof listed in ``dv/mutants/equivalent.tsv`` passes,
+- waived, when it survives and ``dv/mutants/waivers.tsv`` gives the reason that no test kills it.
+
+Any other survivor fails the target, and at most two rows may be waived. New rows are committed
+before they are run, and a later draw only adds rows. A row keeps its fault. When its line moves,
+``draw.sh`` follows the exact text to its new line, and when the line is gone the row becomes a
+comment that names the file and line. A row that does not build leaves the table the same way.
+
+.. list-table:: Mutant table at commit 2d3f44e
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rows
+     - Count
+   * - Drawn
+     - 55 (m01 to m55)
+   * - Retired, line gone
+     - 23, the last two m31 and m41
+   * - Live
+     - 32, of which 17 control and 15 data
+   * - With an eqy proof
+     - 6 (m34, m39, m42, m53, m54, m55)
+   * - Waived
+     - 1 (m38)
+
+Row m41 was drawn on the default assignment of ``first_way`` in ``erd_order_resolve.sv``, which has
+since moved into ``lowest_way``, and m31 on the short limit register in ``erd_exposure.sv``, which
+now clamps the limit. We retired both with ``draw.sh`` rather than give them new faults. Its draw at
+the default seed added no row, because both kinds still had at least 15 live rows, so there was no
+new row to run. In the ``.ci/run`` rehearsal of commit bda60fe, the 32 rows that are live now gave
+25 killed, 6 equivalent and m38 waived.
+
+A top-level row costs mostly its build, so a shorter test saves little. We checked this on five
+rows that name longer tests, with ``make mutants ROWS="m11 m13 m29 m30 m36" JOBS=2`` on commit
+4662021, a scratch copy of the table that named smoke for those rows, and the runner changed to run
+every seed after a kill. The compiler cache was empty and the machine was shared with other builds
+and a layout. The runner's baseline build of the testbench timed out at 1,200 s, so it reported
+every row as not run, and the results below are read from the row logs. CPU time is the figure
+that make mutants printed, and wall time comes from the row folders.
+
+.. list-table:: Rows run against smoke
+   :header-rows: 1
+   :widths: 10 16 44 15 15
+
+   * - Row
+     - Named test
+     - Smoke, seeds 1 and 2
+     - CPU
+     - Wall
+   * - m11
+     - reset_traffic
+     - killed at cycle 7, where an ingress checker assertion stops the run in the first init
+     - 544 s
+     - 1,043 s
+   * - m13
+     - commit
+     - survived
+     - 521 s
+     - 1,003 s
+   * - m29
+     - reports
+     - killed, audit mismatch at cycle 741
+     - 185 s
+     - 349 s
+   * - m30
+     - commit
+     - survived
+     - 143 s
+     - 273 s
+   * - m36
+     - static_checks
+     - killed, ``static_first_a`` assertion
+     - 141 s
+     - 173 s
+
+A second run with the cache filled passed smoke on both seeds without the fault. In it m11 took
+139 s of CPU and 298 s of wall time, of which 294 s was the build, and m13 took 149 s and 313 s. We
+stopped that run after those two rows to free memory for other builds. We kept the test of every
+row, because smoke does not kill m13 and m30, and for the others it would save only seconds of run
+time.

@@ -132,7 +132,7 @@ budgets are described in [doc/timing.rst](doc/timing.rst).
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 33 live rows in the .ci/run rehearsal of commit bda60fe: 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), 2 waived with an argument from the code (m38, m41). The line of m31 was changed by the position limit range, so that row is retired as line-gone | make mutants |
+| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the .ci/run rehearsal of commit bda60fe these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935) on 706 ps port delays. With the port budgets, erd_position_check met every figure (+409.7 ps setup at WC, +129.6 ps hold at BC, 0 DRC, 0 unrouted, commit 3770c38), and erd_order_apply missed setup at WC by 36.1 ps at one endpoint, with 0 DRC, 0 unrouted and +72.9 ps hold at BC (commit 9426eab). The position range logic was added to erd_position_check after its layout and has not been laid out. erd_order_reduce and erd_ref_price were stopped before the end, and fourteen tops have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
@@ -213,7 +213,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   and one Verilator conversion and link of the whole testbench per top-level mutant row. The
   open-order unit testbench is verilated without the life, DFG and localize passes
   (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class header and recompiled it
-  whole. That took make mutants ROWS="m37 m49 m50" from 724 to 182 s of CPU.
+  whole. That took make mutants ROWS="m37 m49 m50" from 724 to 182 s of CPU. A top-level row
+  spends most of its time in its build, so naming a shorter test in its row saves only
+  seconds (make mutants on commit 4662021, doc/test_plan.rst).
 - Rows m44 and m46 (booth) and m45 (exposure) also change their testbench's class header, so each
   recompiles its testbench. The same passes turned off would cost more run time than they save
   (booth run 171 s instead of 47 s, exposure run 81 s instead of 59 s), so those testbenches keep
