@@ -12,6 +12,7 @@ module erd_order_apply
     // verilator lint_on UNUSEDSIGNAL
     input logic             report_first,
     input logic             shared_set,
+    input logic             insert_key_match, // new order and a sound report of its key
 
     // RESOLVED VIEWS, L1
     // verilator lint_off UNUSEDSIGNAL
@@ -69,7 +70,6 @@ module erd_order_apply
   logic visit_event;
   logic access_event;
   logic access_write;
-  logic key_equal;
   logic place_equal;
 
   assign order_present = order_lane.kind == EVENT_ORDER;
@@ -83,9 +83,6 @@ module erd_order_apply
   assign access_event = report_lane.kind == EVENT_ACCESS
       && report_lane.access.table_id == TABLE_OPEN_ORDER;
   assign access_write = access_event && report_lane.access.write;
-  assign key_equal = order_lane.session == report_lane.session
-      && order_lane.session < SESSION_FIELD_WIDTH'(SESSIONS)
-      && order_lane.client_order_id == report_lane.client_order_id;
   assign place_equal = order_lane.account == report_lane.account
       && order_lane.instrument == report_lane.instrument;
 
@@ -101,7 +98,7 @@ module erd_order_apply
   assign order_ahead = !report_first && shared_set && order_may_write;
 
   assign report_hit_reject = report_event && report_hit && report_bits.place[report_way];
-  assign insert_accept = order_ahead && order_new && report_event && key_equal;
+  assign insert_accept = order_ahead && insert_key_match;
   assign cancel_accept = order_ahead && order_cancel && report_hit_reject
       && report_way == first_target;
   assign replace_accept = order_ahead && order_replace && report_hit_reject

@@ -341,6 +341,40 @@ module erd_order_table
   end
 
   // ROUND ORDER AND SHARING, L1 to L3
+  // The lane compares of the round are taken from the W+3 records at the end of W+3, so the set
+  // hash and key compares do not sit in front of insert_accept and the selects behind it. Both
+  // records move only at the window end, so the terms match the W+4 records in every cycle.
+  typedef struct packed {
+    logic report_first;
+    logic shared_set;
+    logic insert_key_match;  // new order and a sound report of its key
+  } round_terms_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic round_terms_t decode_round(lane_t order, lane_t report,
+                                                logic [LANES-1:0][OPEN_SET_WIDTH-1:0] set);
+    round_terms_t terms;
+    terms.report_first =
+        report_goes_first(order.kind, order.arrival_phase, report.kind, report.arrival_phase);
+    terms.shared_set = set[LANE_ORDER] == set[LANE_REPORT];
+    terms.insert_key_match = order.kind == EVENT_ORDER && order.event_type == ORDER_NEW
+        && report.kind == EVENT_REPORT && !report.framing_error && !report.bad_field
+        && order.session == report.session && order.session < SESSION_FIELD_WIDTH'(SESSIONS)
+        && order.client_order_id == report.client_order_id;
+    return terms;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  round_terms_t round_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_q <= decode_round(LANE_IDLE, LANE_IDLE, '0);
+    end else if (phase[3]) begin
+      round_q <= decode_round(ingress_all_order_w3, ingress_all_report_w3, set_w3);
+    end
+  end
+
   logic report_first;
   logic shared_set;
   logic order_killed;
@@ -348,13 +382,8 @@ module erd_order_table
   logic write_row_match;
   logic write_row_place;
 
-  assign report_first = report_goes_first(
-      ingress_all_order_w4.kind,
-      ingress_all_order_w4.arrival_phase,
-      ingress_all_report_w4.kind,
-      ingress_all_report_w4.arrival_phase
-  );
-  assign shared_set = set_w4[LANE_ORDER] == set_w4[LANE_REPORT];
+  assign report_first = round_q.report_first;
+  assign shared_set = round_q.shared_set;
   assign order_killed = kill_all_global_q
       || (ingress_all_order_w4.session < SESSION_FIELD_WIDTH'(SESSIONS)
           && kill_all_session_q[ingress_all_order_w4.session[SESSION_INDEX_WIDTH-1:0]])
@@ -412,6 +441,7 @@ module erd_order_table
       .report_products    (mul_all_report_products_w4),
       .report_first       (report_first),
       .shared_set         (shared_set),
+      .insert_key_match   (round_q.insert_key_match),
       .order_bits         (view_bits_q[LANE_ORDER]),
       .order_hit          (first_hit_q[LANE_ORDER]),
       .order_way          (first_way_q[LANE_ORDER]),
