@@ -98,7 +98,10 @@ module erd_order_apply
   assign order_ahead = !report_first && shared_set && order_may_write;
 
   assign report_hit_reject = report_event && report_hit && report_bits.place[report_way];
-  assign insert_accept = order_ahead && insert_key_match;
+  // The key match holds only for a new order, so the new-order term of order_ahead is written out
+  // here to keep the type decode off this path.
+  assign insert_accept = !report_first && shared_set && insert_key_match && !order_hit
+      && order_bits.valid != '1;
   assign cancel_accept = order_ahead && order_cancel && report_hit_reject
       && report_way == first_target;
   assign replace_accept = order_ahead && order_replace && report_hit_reject
