@@ -98,6 +98,11 @@ the position set, the account) is the earlier event's post-image, way-valid bits
   mark it), the cancel pending bit (a visit moves to its second candidate) or the requested terms of
   a replace (a fill then keeps the entry open and releases the change in the reservation).
 
+The open-order table takes the lane compares behind these selects from the W+3 records and
+registers them at the end of W+3: which event goes first, whether the two events share a set, and
+whether a sound report names the key of a new order. The records move to W+4 on the same edge, so
+the selects of a round start from flops.
+
 Images and dropped writes
 -------------------------
 

@@ -357,7 +357,7 @@ period on this path.
      - Unit inputs launched at
      - Found
    * - ``make -C syn port-budget-erd_order_table UNIT_SIZE=PNR``
-     - e21a7b6
+     - bbfdc6b
      - 135.8 ps
      - One chain. Nine decision outputs of ``erd_order_apply`` (the accepts, the visit marks and
        ``report_hit_reject``) feed eight inputs of ``erd_order_images``. The two instances of
@@ -368,19 +368,25 @@ period on this path.
      - No chain. ``expo_eval_flags_l3`` takes 242.9 ps to the flops of ``erd_check_eval``.
 
 The scripts do not report the unit's own slack. A separate OpenSTA query on each budget netlist,
-with the same clock and unit port delays, gives a worst slack of -94.0 ps in ``erd_order_table``,
-on a path through ``u_apply/insert_accept`` (see Unit layouts), and +354.1 ps in ``erd_exposure``.
+with the same clock and unit port delays, gives a worst slack of +286.1 ps in ``erd_order_table``
+(no failing endpoint of 23,816) and +354.1 ps in ``erd_exposure``. The worst path of
+``erd_order_table`` runs from ``ingress_all_report_w3[123]`` through the history merge of round W+3
+and ``g_reduce[1].u_reduce`` to ``early_second_entry_q``. The paths through ``u_apply/insert_accept``
+have +449.5 ps. Before the round terms were registered (see Unit layouts), the same query gave
+-94.0 ps in ``erd_order_table`` on commit e21a7b6, and again on 4f9015b, where it failed at 258
+endpoints.
 
-The RTL of the two commits is the same. Beside other builds, the netlist step took 5:14 at a peak
-of 0.52 GB for ``erd_order_table`` and 11:07 at 0.45 GB for ``erd_exposure`` (``/usr/bin/time``).
-The timing step took 2:28 for ``erd_order_table`` and 4:59 at 0.61 GB for ``erd_exposure``,
-including the ``unit-timing`` run of ``erd_check_eval``.
+The exposure run was made on commit 9426eab, whose exposure RTL is that of e21a7b6. Beside other
+builds, its netlist step took 11:07 at a peak of 0.45 GB and its timing step 4:59 at 0.61 GB,
+including the ``unit-timing`` run of ``erd_check_eval`` (``/usr/bin/time``). The order table run
+on bbfdc6b took 18:54 for both steps at a peak of 0.79 GB, while other builds held most of the
+machine's memory.
 
 With the budgets, the worst paths of the two failed layouts get more room than the 941 ps they had.
-``erd_order_apply`` has 1,999 ps from ``report_lane`` (301.4 ps) to ``order_reservation``
-(52.4 ps), and ``erd_position_check`` has 2,130 ps from ``report_first`` (177.6 ps) to
+``erd_order_apply`` has 2,047 ps from ``report_lane`` (254.1 ps) to ``order_reservation``
+(51.8 ps), and ``erd_position_check`` has 2,130 ps from ``report_first`` (177.6 ps) to
 ``long_over`` (45.1 ps). The chained outputs of ``erd_order_apply`` get less. ``insert_accept``
-must be ready 730.3 ps after the edge (output delay 1,622.7 ps).
+must be ready 480.9 ps after the edge (output delay 1,872.1 ps).
 
 Size at 4,096 entries
 ---------------------
@@ -876,15 +882,22 @@ path runs from ``shared_set`` (input delay 622.7 ps) through an ``AND3x4`` and a
 that the flow puts on the ports of a unit layout. The setup slack at WC was -68.4 ps after detailed
 placement, -46.6 ps after the clock tree and -41.3 ps after global routing.
 
-The budget of ``insert_accept`` is small because the unit run itself misses on that path. The
-worst path of the budget netlist of ``erd_order_table`` (-94.0 ps) runs from
-``ingress_all_report_w4[2]`` through ``u_apply/insert_accept`` and the notional compare of
-``u_report_proc`` to ``reservation_accept_l2[254]``. The chained pin meets at the middle of that
-negative slack, so ``erd_order_apply`` is given 47 ps less on it than its own delay in that
-netlist. The quick synthesis keeps the combinational tops as modules and maps them with ABC alone,
-so it is slower here than ``make synth``, which met setup at full size (+248.2 ps at
-``u_report_proc.release_l2[58]``). We did not time the budgets against a netlist of ``make synth``
-or of the synthesis of ``make pnr``.
+The budget of ``insert_accept`` was small because the unit run itself missed on that path. The
+worst path of the budget netlist of ``erd_order_table`` on e21a7b6 (-94.0 ps) ran from
+``ingress_all_report_w4[2]`` through the set compare of the two lanes, ``u_apply/insert_accept``
+and the notional compare of ``u_report_proc`` to ``reservation_accept_l2[254]``. The chained pin
+met at the middle of that negative slack, so ``erd_order_apply`` was given 47 ps less on it than its
+own delay in that netlist. The quick synthesis keeps the combinational tops as modules and maps
+them with ABC alone, so it is slower here than ``make synth``, which met setup at full size
+(+248.2 ps at ``u_report_proc.release_l2[58]``). We did not time the budgets against a netlist of
+``make synth`` or of the synthesis of ``make pnr``.
+
+Since commit 97e5de6 the order table decodes the lane terms of the round from the W+3 records and
+registers them at the end of W+3 (``round_q``): which event goes first, whether the two lanes share
+a set, and whether a sound report names the key of a new order. Since bbfdc6b ``insert_accept`` is
+made from that register and the L0 view bits alone. The budget run on bbfdc6b gives
+``shared_set`` an input delay of 139.7 ps, so ``erd_order_apply`` has 341.2 ps to ``insert_accept``
+in place of 107.6 ps. ``erd_order_apply`` has not been laid out again with these budgets.
 
 With the port budgets (commit 3770c38), ``erd_position_check`` meets every figure, with +409.7 ps
 of setup slack at WC and +129.6 ps of hold slack at BC. Its worst setup path runs from
@@ -1256,8 +1269,8 @@ What was not run
 * Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out
   with their port budgets. The
   budgets come from the quick synthesis of each unit with the tops kept as modules, not from a
-  netlist of ``make synth`` or of ``make pnr``, and the run of ``erd_order_table`` misses by 94.0 ps
-  there. The setup of the loop round with wires is timed only by the gate layout, which has not
-  finished.
+  netlist of ``make synth`` or of ``make pnr``. The budgets of ``erd_order_table`` were regenerated
+  on commit bbfdc6b, where that run meets, and ``erd_order_apply`` has not been laid out with them.
+  The setup of the loop round with wires is timed only by the gate layout, which has not finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
   tests, only those named above were run on a netlist, on seed 1.

@@ -164,23 +164,24 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   no unrouted net or DRC violation but missed setup at WC by 448.8 ps and 412.5 ps on those delays
   (make pnr TOP=module, commit 91db935), because their worst paths (1,390 ps and 1,532 ps) were
   longer than the 941 ps left between them. The combinational tops now take port delays from the
-  flops around them in their unit (make -C syn port-budget). With them, erd_position_check met
-  every figure (commit 3770c38). erd_order_apply (commit 9426eab) meets on its old worst path but
-  misses by 36.1 ps from shared_set to insert_accept, an output that feeds erd_order_images. The
-  quick synthesis of erd_order_table from which the budget comes misses by 94.0 ps on a path
-  through that output, and the two tops share that negative slack. The other seven combinational
-  tops have not been laid out with their budgets. The layout of erd_position_check is of its RTL
-  before the position range logic (commit e21a7b6), which adds about 5,700 cells to the module in
-  the quick synthesis. Runs of erd_order_reduce (in global routing, -237.3 ps after placement) and
-  erd_ref_price (in detailed routing at about 11 GB) were stopped before the end, and fourteen tops
-  have not been laid out.
+  flops around them in their unit (make -C syn port-budget). With them, erd_position_check met every
+  figure (commit 3770c38). erd_order_apply (commit 9426eab) meets on its old worst path but misses
+  by 36.1 ps from shared_set to insert_accept, an output that feeds erd_order_images. The quick
+  synthesis of erd_order_table from which that budget came missed by 94.0 ps on a path through that
+  output. Since commit bbfdc6b the round's lane compares are registered one cycle earlier, and the
+  same run (make -C syn port-budget-erd_order_table UNIT_SIZE=PNR) meets with +286.1 ps and gives
+  insert_accept 341.2 ps in place of 107.6 ps. erd_order_apply has not been laid out again with that
+  budget. The other seven combinational tops have not been laid out with their budgets. The layout
+  of erd_position_check is of its RTL before the position range logic (commit e21a7b6), which adds
+  about 5,700 cells to the module in the quick synthesis. Runs of erd_order_reduce (in global
+  routing, -237.3 ps after placement) and erd_ref_price (in detailed routing at about 11 GB) were
+  stopped before the end, and fourteen tops have not been laid out.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
-  unit with the combinational tops kept as modules, not from the flow's netlist, and that run of
-  erd_order_table misses by 94.0 ps. The unit inputs are launched at the slowest clock-to-output
-  delay among the unit's own flops, which does not see the load that the driving flop has in other
-  units. The layout of erd_check_eval gives expo_eval_flags_l3 the default 706 ps input delay,
-  while the exposure budget leaves 242.9 ps for the logic behind it, so the two layouts together
-  do not hold that path to the period.
+  unit with the combinational tops kept as modules, not from the flow's netlist. The unit inputs are
+  launched at the slowest clock-to-output delay among the unit's own flops, which does not see the
+  load that the driving flop has in other units. The layout of erd_check_eval gives
+  expo_eval_flags_l3 the default 706 ps input delay, while the exposure budget leaves 242.9 ps for
+  the logic behind it, so the two layouts together do not hold that path to the period.
 - The scoreboard tests of make gls run the netlist in Verilator with flop models of our own
   (dv/gls/cells), because Verilator's lowering of the library's flop tables lets a flop take the
   value another flop stored in the same edge. With the library's tables, smoke failed on the
