@@ -163,6 +163,19 @@ package erd_model_pkg;
     longint unsigned number;
   } call_t;
 
+  // One state-table row as the model keeps it, to be taken out and put back whole.
+  typedef struct {
+    bit present;
+    order_entry_t order;
+    position_entry_t position;
+    account_state_t account;
+    bit invalid_present;
+    row_image_t invalid;
+    bit stale;
+    bit uncertain_present;
+    int unsigned uncertain;
+  } row_store_t;
+
   typedef enum int {
     DRAIN_IDLE,
     DRAIN_BUSY,
@@ -373,6 +386,18 @@ package erd_model_pkg;
     bit any_table_command;
     longint unsigned last_table_command;
 
+    // STATE-TABLE COMMAND WAITING FOR ITS SLOT
+    bit command_waiting;
+    bit command_is_read;
+    int unsigned command_table;
+    int unsigned command_row;
+    int unsigned command_way;
+    longint unsigned command_next_window;  // first cycle of the next window it may take
+    longint unsigned command_end_window;  // first cycle after its 16th window
+    bit write_saved;
+    longint unsigned write_saved_call;
+    row_store_t write_before;  // the row as the events placed before the WRITE leave it
+
     // The 4-state members start unknown, and a simulator that randomizes unknown values would
     // otherwise enable random sessions.
     function new();
@@ -423,6 +448,7 @@ package erd_model_pkg;
 
     protected erd_model_state st;
     protected bit replaying;
+    protected bit report_under_write;  // the row of a waiting WRITE holds its earlier image
     protected longint unsigned known_until;
     protected longint unsigned call_cycle;
 
@@ -632,7 +658,7 @@ package erd_model_pkg;
       call.tlast0 = tlast;
       call.tod = tod;
       track_call(call, 1'b1, config_cycle(cycle));
-      do_report(cycle, beat, tlast, tod);
+      report_event(cycle, beat, tlast, tod);
       report_cycles.push_back(cycle);
       note_event(cycle);
     endfunction
@@ -1367,7 +1393,7 @@ package erd_model_pkg;
         end
         CALL_REPORT: begin
           begin_call(call.cycle, SLOT_REPORT);
-          do_report(call.cycle, call.beat0, call.tlast0, call.tod);
+          report_event(call.cycle, call.beat0, call.tlast0, call.tod);
         end
         CALL_ORDER: begin
           begin_call(call.cycle + 1, SLOT_ORDER);
@@ -2083,6 +2109,62 @@ package erd_model_pkg;
 
     // REPORTS
 
+    // A state-table command is applied at its acceptance, but every report that arrives before the
+    // window whose slot it takes is placed ahead of it. Such a report of a WRITE's row is applied
+    // to the row as the WRITE found it, and the written image then goes back in. One of a READ's
+    // row leaves TABLE_DATA open.
+    protected function void report_event(longint unsigned cycle, bit [255:0] beat, bit tlast,
+                                         bit [63:0] tod);
+      row_store_t written;
+      bit ahead = report_ahead_of_command(cycle);
+
+      ahead = ahead && report_meets_command(beat);
+      if (ahead && !st.command_is_read) begin
+        written = take_row(st, st.command_table, st.command_row, st.command_way);
+        put_row(st, st.command_table, st.command_row, st.command_way, st.write_before);
+        report_under_write = 1'b1;
+      end
+      do_report(cycle, beat, tlast, tod);
+      report_under_write = 1'b0;
+      if (!ahead) return;
+
+      if (st.command_is_read) begin
+        foreach (st.table_data_exact[i]) st.table_data_exact[i] = 1'b0;
+        return;
+      end
+      st.write_before = take_row(st, st.command_table, st.command_row, st.command_way);
+      put_row(st, st.command_table, st.command_row, st.command_way, written);
+      if (st.command_table == TABLE_ACCOUNT_STATE &&
+          st.write_before.account.open_notional != written.account.open_notional)
+        st.ledger_suspended = 1'b1;
+    endfunction
+
+    // Reports take the windows of a waiting command one by one, and the first window without one
+    // is its slot.
+    protected function bit report_ahead_of_command(longint unsigned cycle);
+      longint unsigned window = config_cycle(cycle) - WINDOW_CYCLES;
+      if (!st.command_waiting) return 1'b0;
+      if (window < st.command_next_window) return 1'b1;
+      if (window == st.command_next_window && window < st.command_end_window) begin
+        st.command_next_window += WINDOW_CYCLES;
+        return 1'b1;
+      end
+      st.command_waiting = 1'b0;
+      return 1'b0;
+    endfunction
+
+    // Whether the report can reach the command's row: its open-order set, its position set or its
+    // account.
+    protected function bit report_meets_command(report_beat_t fields);
+      if (st.command_table == TABLE_OPEN_ORDER)
+        return fields.session < SESSIONS && open_set_of(
+            fields.session[SESSION_INDEX_WIDTH-1:0], fields.client_order_id
+        ) == st.command_row;
+      if (st.command_table == TABLE_POSITION)
+        return position_set_of(fields.account, fields.instrument) == st.command_row;
+      return fields.account == st.command_row;
+    endfunction
+
     protected function void do_report(longint unsigned cycle, bit [255:0] beat, bit tlast,
                                       bit [63:0] tod);
       report_beat_t fields = beat;
@@ -2208,7 +2290,13 @@ package erd_model_pkg;
         if (!relap_known || call_cycle > relap_cycle) relap_cycle = call_cycle;
         relap_known = 1'b1;
         grant_lap(1'b0, config_cycle(call_cycle) - 1 + REJECT_REARM_DELAY);
-        if (!st.scan_due) walker_scan();
+        // Under a waiting WRITE the scan is left to the next call, so that it meets the written row.
+        if (!st.scan_due && report_under_write) begin
+          st.scan_due = 1'b1;
+          st.scan_at  = call_cycle;
+        end else if (!st.scan_due) begin
+          walker_scan();
+        end
       end
 
       position_values(entry.account, entry.instrument, net, open_buy, open_sell);
@@ -2918,7 +3006,9 @@ package erd_model_pkg;
       end else if (command == COMMAND_READ) begin
         if (table_id >= TABLE_OPEN_ORDER) open_access(cycle, 1'b1, table_id, row, way);
         table_read(cycle, table_id, row, way);
+        if (table_id >= TABLE_OPEN_ORDER) hold_command(cycle, 1'b1, table_id, row, way);
       end else if (command == COMMAND_WRITE) begin
+        row_store_t found = take_row(st, table_id, row, way);
         if (table_id >= TABLE_OPEN_ORDER && !st.control_enable) begin
           open_access(cycle, 1'b0, table_id, row, way);
         end
@@ -2926,6 +3016,10 @@ package erd_model_pkg;
         if (table_id >= TABLE_OPEN_ORDER && !refused) begin
           row_image_t care;
           access_written = state_image(st, table_id, row, way, care);
+          hold_command(cycle, 1'b0, table_id, row, way);
+          st.write_before = found;
+          st.write_saved = 1'b1;
+          st.write_saved_call = this_call();
         end
       end else if (table_id >= TABLE_REF_PRICE) begin
         // Staging is for the instrument and account tables only.
@@ -3103,6 +3197,68 @@ package erd_model_pkg;
       read_settled = 1'b0;
     endfunction
 
+    protected function void hold_command(longint unsigned cycle, bit is_read, int unsigned table_id,
+                                         int unsigned row, int unsigned way);
+      st.command_waiting = 1'b1;
+      st.command_is_read = is_read;
+      st.command_table = table_id;
+      st.command_row = row;
+      st.command_way = way;
+      st.command_next_window = config_cycle(cycle);
+      st.command_end_window = st.command_next_window + WINDOW_CYCLES * ACCESS_WAIT_WINDOWS;
+    endfunction
+
+    protected function row_store_t take_row(erd_model_state state, int unsigned table_id,
+                                            int unsigned row, int unsigned way);
+      row_store_t stored = '{default: '0};
+      int unsigned slot = row * WAYS + way;
+      if (table_id == TABLE_OPEN_ORDER) begin
+        stored.present = state.orders.exists(slot);
+        if (stored.present) stored.order = state.orders[slot];
+        stored.invalid_present = state.order_invalid.exists(slot);
+        if (stored.invalid_present) stored.invalid = state.order_invalid[slot];
+        stored.stale = state.order_stale.exists(slot);
+        stored.uncertain_present = state.mark_uncertain.exists(slot);
+        if (stored.uncertain_present) stored.uncertain = state.mark_uncertain[slot];
+      end else if (table_id == TABLE_POSITION) begin
+        stored.present = state.positions.exists(slot);
+        if (stored.present) stored.position = state.positions[slot];
+        stored.invalid_present = state.position_invalid.exists(slot);
+        if (stored.invalid_present) stored.invalid = state.position_invalid[slot];
+        stored.stale = state.position_stale.exists(slot);
+      end else begin
+        stored.present = state.account_state.exists(row);
+        if (stored.present) stored.account = state.account_state[row];
+      end
+      return stored;
+    endfunction
+
+    protected function void put_row(erd_model_state state, int unsigned table_id, int unsigned row,
+                                    int unsigned way, row_store_t stored);
+      int unsigned slot = row * WAYS + way;
+      if (table_id == TABLE_OPEN_ORDER) begin
+        if (stored.present) state.orders[slot] = stored.order;
+        else state.orders.delete(slot);
+        if (stored.invalid_present) state.order_invalid[slot] = stored.invalid;
+        else state.order_invalid.delete(slot);
+        if (stored.stale) state.order_stale[slot] = 1'b1;
+        else state.order_stale.delete(slot);
+        if (stored.uncertain_present) state.mark_uncertain[slot] = stored.uncertain;
+        else state.mark_uncertain.delete(slot);
+      end else if (table_id == TABLE_POSITION) begin
+        if (stored.present) state.positions[slot] = stored.position;
+        else state.positions.delete(slot);
+        if (stored.invalid_present) state.position_invalid[slot] = stored.invalid;
+        else state.position_invalid.delete(slot);
+        if (stored.stale) state.position_stale[slot] = 1'b1;
+        else state.position_stale.delete(slot);
+      end else if (stored.present) begin
+        state.account_state[row] = stored.account;
+      end else begin
+        state.account_state.delete(row);
+      end
+    endfunction
+
     // Bits outside `care` are open: all but valid of a freed row.
     protected function row_image_t state_image(erd_model_state state, int unsigned table_id,
                                                int unsigned row, int unsigned way,
@@ -3203,10 +3359,11 @@ package erd_model_pkg;
 
     // A refused READ leaves TABLE_DATA as it was, and a refused WRITE leaves its row.
     protected function void undo_access(erd_model_state state, bit check);
-      int unsigned slot = access_row * WAYS + access_way;
-      row_image_t  care;
+      row_image_t care;
+      bit saved = state.write_saved && state.write_saved_call == access_call;
       state.table_error = 1'b1;
       state.table_error_exact = 1'b1;
+      state.command_waiting = 1'b0;
       if (access_is_read) begin
         state.table_data = access_before.table_data;
         state.table_data_exact = access_before.table_data_exact;
@@ -3221,32 +3378,13 @@ package erd_model_pkg;
                     access_way
                     ));
       end
+
+      // Every report of the 16 windows was placed ahead of the refused WRITE and is kept.
       state.ledger_suspended = access_before.ledger_suspended;
-      if (access_table == TABLE_OPEN_ORDER) begin
-        if (access_before.orders.exists(slot)) state.orders[slot] = access_before.orders[slot];
-        else state.orders.delete(slot);
-        if (access_before.order_invalid.exists(slot))
-          state.order_invalid[slot] = access_before.order_invalid[slot];
-        else state.order_invalid.delete(slot);
-        if (access_before.order_stale.exists(slot)) state.order_stale[slot] = 1'b1;
-        else state.order_stale.delete(slot);
-        if (access_before.mark_uncertain.exists(slot))
-          state.mark_uncertain[slot] = access_before.mark_uncertain[slot];
-        else state.mark_uncertain.delete(slot);
-      end else if (access_table == TABLE_POSITION) begin
-        if (access_before.positions.exists(slot))
-          state.positions[slot] = access_before.positions[slot];
-        else state.positions.delete(slot);
-        if (access_before.position_invalid.exists(slot))
-          state.position_invalid[slot] = access_before.position_invalid[slot];
-        else state.position_invalid.delete(slot);
-        if (access_before.position_stale.exists(slot)) state.position_stale[slot] = 1'b1;
-        else state.position_stale.delete(slot);
-      end else if (access_before.account_state.exists(access_row)) begin
-        state.account_state[access_row] = access_before.account_state[access_row];
-      end else begin
-        state.account_state.delete(access_row);
-      end
+      put_row(state, access_table, access_row, access_way,
+              saved ? state.write_before : take_row(access_before, access_table, access_row,
+                                                    access_way));
+      state.write_saved = 1'b0;
     endfunction
 
     // The access is ordered after every event that arrived before `from` and before every event

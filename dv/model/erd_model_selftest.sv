@@ -1572,6 +1572,88 @@ module erd_model_selftest;
     cyc += 4;
   endfunction
 
+  // Account 30 holds one order of 10 at 100 on instrument 33, so a fill of 2 moves 200 from its
+  // open notional to its executed notional. Reports before a WRITE's slot apply to the row it
+  // found, and the written image replaces what they left.
+  function automatic void write_over_reports();
+    string complaint;
+    bit exact;
+    longint unsigned first;
+    row_image_t image;
+    bit [63:0] id = id_in_set(S1, 15, 64'h6000);
+    cyc += 300;
+    model.walk_seen_idle(cyc);
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+    direct_write("account 30", TABLE_ACCOUNT, 30, plain_account(3'd0, BIG[95:0]));
+    void'(write(REG_CONTROL, 1));
+    cyc += 4;
+    new_order("order of account 30", 0, S1, 30, 33, id, 100, 10, 1'b1, REASON_NONE);
+    void'(write(REG_CONTROL, 0));
+    cyc += 4;
+
+    // A fill in the first window after the WRITE and an unknown report in the second
+    start_write(30, state_row(96'd5000));
+    first = model.config_cycle(cyc - 1);
+    cyc = first + 1;
+    send_report("fill ahead of the WRITE", REPORT_PARTIAL_FILL, ORDER_NEW, S1, 30, 33, id, 100,
+                2, REASON_NONE);
+    check("the fill sees the row before the WRITE",
+          last_audit.credit_before == 96'd1000 && last_audit.credit_after == 96'd1000);
+    cyc = first + 5;
+    send_report("unknown report in the second window", REPORT_ACK, ORDER_NEW, S0, 60, 33, 64'hEF00,
+                0, 0, REASON_UNKNOWN_ORDER);
+    cyc = first + 32;
+    check("WRITE behind two reports answers", model.state_access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("WRITE behind two reports takes the third window", model.state_access_check(
+          cyc, complaint) && model.command_slots[$] == first + 8);
+    cyc += 60;
+    image = table_read(TABLE_ACCOUNT_STATE, 30, 0, exact, 10);
+    check("the WRITE replaces what the fill left", image[303:0] == state_row(96'd5000)[303:0] &&
+          exact);
+
+    // A fill in the window after the WRITE's slot
+    start_write(30, state_row(96'd6000));
+    first = model.config_cycle(cyc - 1);
+    cyc = first + 5;
+    send_report("fill after the WRITE", REPORT_PARTIAL_FILL, ORDER_NEW, S1, 30, 33, id, 100, 2,
+                REASON_NONE);
+    check("the fill sees the written row",
+          last_audit.credit_before == 96'd6000 && last_audit.credit_after == 96'd6000);
+    cyc = first + 24;
+    check("WRITE in the first window answers", model.state_access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("WRITE in the first window is judged", model.state_access_check(cyc, complaint));
+    cyc += 60;
+    image = table_read(TABLE_ACCOUNT_STATE, 30, 0, exact, 10);
+    check("the fill applies to the written row",
+          image[95:0] == 96'd5800 && image[191:96] == 96'd200 && exact);
+
+    // A refused WRITE keeps the fill of its first window
+    start_write(30, state_row(96'd9000));
+    first = model.config_cycle(cyc - 1);
+    for (int window = 0; window < 16; window++) begin
+      cyc = first + 4 * window + 1;
+      if (window == 0)
+        send_report("fill ahead of a refused WRITE", REPORT_PARTIAL_FILL, ORDER_NEW, S1, 30, 33,
+                    id, 100, 2, REASON_NONE);
+      else
+        send_report("unknown report holding the WRITE", REPORT_ACK, ORDER_NEW, S0, 60, 33,
+                    64'hEF00 + window, 0, 0, REASON_UNKNOWN_ORDER);
+    end
+    cyc = first + 64;
+    check("WRITE behind 16 reports refused", model.state_access_done(cyc, RESP_SLVERR, complaint));
+    cyc += 4;
+    check("refused WRITE is judged", model.state_access_check(cyc, complaint));
+    cyc += 60;
+    image = table_read(TABLE_ACCOUNT_STATE, 30, 0, exact, 10);
+    check("the refused WRITE leaves the fill in place",
+          image[95:0] == 96'd5600 && image[191:96] == 96'd400 && exact);
+    void'(write(REG_CONTROL, 1));
+    cyc += 4;
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -1604,6 +1686,7 @@ module erd_model_selftest;
     open_marks();
     refused_write_kept();
     write_visits();
+    write_over_reports();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
