@@ -775,11 +775,12 @@ takes its slot, and V counts every visit launched after ts, including those of a
 launched before ts.
 
 A visit takes only a window whose report slot no report and no state-table command took. While a
-report arrives in every window, the walker therefore launches no visit and sends no gate cancel, and
-STATUS.walking stays 1 for as long as the reports last, so both bounds count from the report lane
-going idle. When a report arrives in every window from the one that holds ts (as defined above) to
-the one that ends in cycle tq, and nothing arrives after tq until STATUS.walking falls and egress is
-ready, STATUS.walking reads 0 from cycle tq + 4V + 20 at the latest, with V counted as above.
+report arrives in every window, the walker therefore launches no visit, marks no entry and makes no
+new gate cancel, and a walk with a visit still to launch keeps STATUS.walking at 1, however long the
+reports last. Both bounds above count from the report lane going idle. When a report arrives in
+every window that ends after ts, up to the window that ends in cycle tq, and nothing arrives after tq
+until STATUS.walking falls and egress is ready, STATUS.walking reads 0 from cycle tq + 4V + 20 at the
+latest, with V counted as above.
 
 Configuration registers
 -----------------------
@@ -1019,16 +1020,16 @@ Configuration changes while trading are staged and committed together at an epoc
   before the WRITE's slot is placed before the WRITE. This includes a report that arrives after tw,
   because the WRITE waits for a window without one. A report of a later window is placed after it.
   The WRITE's slot is the window whose last cycle is 21 cycles before its write response.
-- Orders are stopped by CONTROL.enable = 0, but reports are not, and walker visits are not while a
-  kill bit is set. A READ of a state row, a change by software and a WRITE of the result therefore
-  undo every change that a report or visit placed between the READ and the WRITE made to the row.
-  These are the reports of the windows after the READ's slot and before the WRITE's slot. A report
-  changes an open-order entry when it applies to that entry, a position when it applies to an entry
-  of its account and instrument, and an account state row when it applies to an entry of its
-  account. Software can write a row back without such a loss only when enable was written 0 before
-  the READ command and no report that changes the row arrives from the cycle in which the READ
-  command is accepted to the WRITE's write response (the report stream held for that time, for
-  example). An open-order entry must also be outside every killed scope.
+- CONTROL.enable = 0 stops orders only. Reports go on changing state rows, and so do walker visits
+  while a kill bit is set. A READ of a state row, a change by software and a WRITE of the result
+  therefore undo every change that a report or visit placed between the READ and the WRITE made to
+  the row. The reports lost are those of the windows after the READ's slot and before the WRITE's
+  slot. A report changes an open-order entry when it applies to that entry, a position when it
+  applies to an entry of its account and instrument, and an account state row when it applies to an
+  entry of its account. Software can write a row back without such a loss only when enable was
+  written 0 before the READ command and no report that changes the row arrives from the cycle in
+  which the READ command is accepted to the WRITE's write response (the report stream held for that
+  time, for example). An open-order entry must also be outside every killed scope.
 - Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
   TABLE_STATUS.error. A command value other than 1 to 3, a table id above 5 and a row or set at or
   above the table's depth are refused too.
@@ -1255,10 +1256,9 @@ Where requests meet
   drain sees the active bank's row until it has been written, so it never sees an older value.
 - A state table register access and traffic: the access is one event in the sequence, placed after
   every event of the windows before its slot (Event order). Its order relative to the order of its
-  own window is free. A WRITE takes back what earlier reports did to its row (Shadow commit and
-  staging). Every order that a WRITE can meet
-  in the loop is rejected with GATE_DISABLED (see Shadow commit and staging), so it leaves the
-  written buckets alone.
+  own window is free. A WRITE takes back what earlier reports did to its row, and every order that a
+  WRITE can meet in the loop is rejected with GATE_DISABLED, so it leaves the written buckets alone
+  (see Shadow commit and staging).
 - A kill and the walker: see Kill. A kill bit cleared during a walk stops further marks for that
   scope; entries already marked keep their flags.
 - A WRITE of the open-order table and the walker: while any kill bit is set, the WRITE starts another
