@@ -392,6 +392,20 @@ Tests
        cycle, which matches that inflow, with reports held back. An account with six open orders
        in six sets is killed eight windows in, and all six gate cancels must leave egress within
        the 152 windows that the pattern lasts after the kill
+   * - state_rmw_overwrite
+     - An open-order entry read, then acknowledged and filled by reports, and written back with the
+       image read before them. The entry is then written back with a fill in the first window after
+       the WRITE's acceptance and the second window idle or holding an unknown report, and with a
+       fill in the window after the WRITE's slot, and a READ is held back by a fill of its first
+       window. Each READ must show the written leaves and acknowledged flag, less only the fills
+       placed after the WRITE, while the position keeps every fill. A replace of the entry is then
+       checked against the written row
+   * - walk_report_starved
+     - An account with entries in five sets killed while an unknown report arrives in every window,
+       at each phase in turn, for about 100 windows. STATUS.walking must read 1 and no gate cancel
+       may leave meanwhile. Once the reports stop, the gate cancels must leave in set order and
+       STATUS.walking must read 0 by tq + 4V + 20, where tq is the last cycle of the last window
+       that held a report
 
 Requirements and coverage
 -------------------------
@@ -507,13 +521,13 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        traffic, no visit before init, a new lap after a WRITE of an open order while a kill bit is
        set, which marks a written-back entry again (a second time only when the entry's next gate
        cancel came from a visit before the WRITE's slot), a client cancel that takes the entry a
-       visit would mark, and every gate cancel from a visit (placed by the tod of its audit record)
-       whose kill bits cover the entry's scope
+       visit would mark, every gate cancel from a visit (placed by the tod of its audit record)
+       whose kill bits cover the entry's scope, and no visit while a report arrives in every window,
+       with the bound counted from the last window that held one
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
        walk_rate, walk_client_cancel, walk_dropped_visit, walk_write_passed, walk_write_settle,
-       walk_clear_rekill, walk_rekill_doubt, walk_clear_visits, random_mix, random_full
-       walk_clear_rekill, random_mix, random_full, walk_sinks_stalled, reset_stalled_walk,
-       walk_matched_egress
+       walk_clear_rekill, walk_rekill_doubt, walk_clear_visits, random_mix, random_full,
+       walk_sinks_stalled, reset_stalled_walk, walk_matched_egress, walk_report_starved
      - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
        cover_walker_visit_dropped, cover_walker_dropped_visit_busy_set, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,
@@ -542,9 +556,10 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - State-table commands: the first idle report slot of the 16 windows after acceptance, a
        response by the cycle after the fifth window past it, SLVERR with TABLE_STATUS.error and no
        change in the cycle after the 16th, reports never slowed, and a READ value the row held
-       where the access was placed, ahead of a walker visit
+       where the access was placed, ahead of a walker visit. A WRITE replaces the whole row after
+       every report of the windows before its slot
      - access_bound, state_read_traffic, state_write_traffic, commit, walk_access,
-       refused_write_commit
+       refused_write_commit, state_rmw_overwrite
      - cover_access_with_order, cover_access_waited, cover_access_last_window,
        cover_access_refused_at_bound, cover_write_refused
 

@@ -350,6 +350,8 @@ module erd_tb_top;
   `include "walk_sinks_stalled.svh"
   `include "reset_stalled_walk.svh"
   `include "walk_matched_egress.svh"
+  `include "state_rmw_overwrite.svh"
+  `include "walk_report_starved.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough

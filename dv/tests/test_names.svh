@@ -48,3 +48,5 @@
 `ERD_TEST(walk_sinks_stalled)
 `ERD_TEST(reset_stalled_walk)
 `ERD_TEST(walk_matched_egress)
+`ERD_TEST(state_rmw_overwrite)
+`ERD_TEST(walk_report_starved)
