@@ -256,9 +256,10 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   commit boundary is still not checked by the model, although read_meets_write checks the kill
   bits itself. The model does not model TABLE_STATUS.busy, and a counter read during traffic is
   checked only for never going back and for not passing the orders and reports taken.
-- A kill's gate cancels wait for idle report slots, so while a report arrives in every window the
-  walker sends none. The walk bound of doc/interface.rst holds with the report lane idle.
-  session_interleave pauses its reports during its kill for that reason.
+- A walker visit takes only an idle report slot, so a report in every window stops a walk. It makes
+  no new gate cancel and does not end for as long as the reports last, and its bound counts from the
+  last window that held a report (doc/interface.rst, Kill). walk_report_starved checks this, and
+  session_interleave holds its reports back during its kill for that reason.
 - No test takes a counter, a sequence number or EPOCH to its 32-bit wrap, because that needs
   2^32 events and no register loads them. The audit record's 8-bit epoch field is not taken past
   255 commits either. Their wraps are therefore untested.
