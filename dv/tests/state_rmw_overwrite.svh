@@ -91,6 +91,8 @@ task automatic rmw_command(string name, table_command_e command, int unsigned fi
       while (phase_of(first) != 0) first++;
       for (int unsigned window = 1; window <= ACCESS_WAIT_WINDOWS; window++) begin
         at = first + longint'(PHASES * (window - 1) + $urandom_range(PHASES - 1));
+        // A beat pushed now is presented two cycles after the acceptance at the earliest.
+        if (at < accepted + 2) at = accepted + 2;
         if (window == fill_window) begin
           due[send_fill(
               RMW_SESSION,
