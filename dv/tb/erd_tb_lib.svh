@@ -95,7 +95,9 @@ task automatic set_max_age(logic [63:0] age);
   reg_write(REG_REF_MAX_AGE_HI, age[63:32]);
 endtask
 
-task automatic wait_status_clear(int unsigned status_bit, int unsigned limit = 20_000);
+// The default limit grows with the open-order sets, so that it allows a walk the same number of
+// laps at every table size.
+task automatic wait_status_clear(int unsigned status_bit, int unsigned limit = 1_250 * OPEN_SETS);
   logic [31:0] status;
   for (int unsigned tries = 0; tries < limit; tries++) begin
     reg_read(REG_STATUS, status);
@@ -613,12 +615,26 @@ task automatic run_random_traffic(int unsigned orders, int unsigned report_perce
 endtask
 
 // DRAIN AND FINAL CHECKS
-task automatic drain(int unsigned quiet_cycles = 300);
+task automatic drain_settle();
   wait_sources_idle();
   u_egress_sink.always_ready();
   u_audit_sink.always_ready();
   while (model.verdict_q.size() != 0) @(posedge clk);
+endtask
+
+task automatic drain(int unsigned quiet_cycles = 300);
+  drain_settle();
   wait_cycles(quiet_cycles);
+endtask
+
+// Also waits for STATUS.walking to read 0. STATUS is polled during the quiet cycles, so a walk that
+// ends within them leaves the timing of the test as drain() has it.
+task automatic drain_walk(int unsigned quiet_cycles = 300);
+  drain_settle();
+  fork
+    wait_cycles(quiet_cycles);
+    wait_status_clear(STATUS_WALKING);
+  join
 endtask
 
 task automatic check_counters();
