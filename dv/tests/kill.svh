@@ -121,7 +121,8 @@ task automatic test_kill();
   kill_pin_case(4, 0, 4);
 
   // CANCELS AND REPLACES OF A KILLED ACCOUNT
-  drain(100);
+  // The drains wait for the walk to end, so that the next kill or reject starts one from idle.
+  drain_walk(100);
   kill_open_orders(8, 5, 1);
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'd5);
   reg_write(REG_KILL_ACCOUNT, 32'd1);
@@ -130,7 +131,7 @@ task automatic test_kill();
     void'(send_cancel(int'(id % 4), 5, int'(id % 8), 1'b0, id));
   end
   void'(send_replace(0, 5, 0, 1'b0, kill_next_id - 8, good_price(0), good_quantity(0, 2)));
-  drain(400);
+  drain_walk(400);
 
   // An exchange reject of a gate cancel puts the order back on the walk.
   void'(send_answer(
@@ -141,7 +142,7 @@ task automatic test_kill();
       int'((kill_next_id - 7) % 8),
       kill_next_id - 7
   ));
-  drain(400);
+  drain_walk(400);
   for (logic [63:0] id = kill_next_id - 6; id < kill_next_id; id++)
     void'(send_answer(REPORT_CANCEL_ACK, ORDER_CANCEL, int'(id % 4), 5, int'(id % 8), id));
   reg_write(REG_KILL_ACCOUNT, 32'd0);
