@@ -44,11 +44,16 @@ task automatic walker_check_order(string name, int unsigned from, int unsigned w
              ));
 endtask
 
+localparam int unsigned WALKER_END_SLACK = 20;  // cycles from the last visit's slot
+
 task automatic test_walker_stall();
   int unsigned sets[$] = '{1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
   logic [63:0] next_id = 64'd20000;
   logic [31:0] status;
+  logic [1:0] resp;
   longint unsigned stalled_at;
+  longint unsigned accepted;
+  longint unsigned lap_end;
 
   start_gate();
   start_of_day(8, 8, 4);
@@ -94,13 +99,16 @@ task automatic test_walker_stall();
 
   // A WALK THAT ENDS WITH EGRESS STALLED
   // Three cancels fit the cancel queue, so the walk can end while all of them still wait there.
+  // With fewer than four cancels queued the walker needs no credit, so its last visit is back by
+  // tr + 4 x OPEN_SETS + 20, and the stall is held at least that long.
   walker_open_in_sets(6, '{2, 8, 13}, next_id);
   wait_cycles(40);
   u_egress_sink.stall = 1'b1;
   stalled_at = cycle;
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'd6);
-  reg_write(REG_KILL_ACCOUNT, 32'd1);
-  for (int unsigned poll = 0; poll < 40; poll++) begin
+  u_axil.write(REG_KILL_ACCOUNT, 32'd1, resp, accepted);
+  lap_end = accepted + 1 + PHASES * OPEN_SETS + WALKER_END_SLACK;
+  for (int unsigned poll = 0; poll < 40 || cycle < lap_end; poll++) begin
     wait_cycles(16);
     reg_read(REG_STATUS, status);
     if (!status[STATUS_WALKING]) begin
