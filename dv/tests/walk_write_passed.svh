@@ -1,6 +1,6 @@
 localparam int unsigned PASSED_OTHER_ACCOUNT = 5;  // never killed
 localparam int unsigned PASSED_OTHER_SET = 5;
-localparam int unsigned PASSED_IDLE_WINDOWS = 64;  // idle windows from the WRITE's slot on
+localparam int unsigned PASSED_IDLE_WINDOWS = 4 * OPEN_SETS;  // from the WRITE's slot on
 localparam int unsigned PASSED_FALL_SLACK = 20;  // cycles from the last visit's slot
 localparam int unsigned PASSED_CLEAR_SESSION = 1;  // killed, then cleared after the WRITE
 localparam int unsigned PASSED_CLEAR_ACCOUNT = 3;  // never killed
@@ -38,8 +38,9 @@ function automatic passed_round_t passed_plan(
 endfunction
 
 // Issues the WRITE set up in the table registers. The report feed holds every window before the
-// command's slot, and every window from the slot on is left idle, so the walk after the slot meets
-// no traffic. The slot is the second window after the command, and `slot_end` is its last cycle.
+// command's slot, and the windows from the slot on are left idle for four laps of the table, so the
+// walk after the slot meets no traffic. The slot is the second window after the command, and
+// `slot_end` is its last cycle.
 task automatic passed_write(string name, output longint unsigned slot_end);
   longint unsigned accepted;
   longint unsigned first;
