@@ -1,3 +1,16 @@
+// TRAFFIC SCALE
+// The traffic was sized for the 16 open-order sets of the test build. On larger tables the order ids
+// and the traffic before the sweep grow with the sets, and the accounts and instruments with the
+// square root of that ratio, so that the keys per state row and the share of rows in use stay as
+// they are.
+localparam int unsigned STATE_TEST_SETS = 16;
+localparam int unsigned STATE_SCALE = OPEN_SETS > STATE_TEST_SETS ? OPEN_SETS / STATE_TEST_SETS : 1;
+localparam int unsigned STATE_SIDE = 1 << ($clog2(STATE_SCALE) / 2);
+localparam int unsigned STATE_ACCOUNTS = 6 * STATE_SIDE;
+localparam int unsigned STATE_INSTRUMENTS = 6 * STATE_SIDE;
+localparam int unsigned STATE_IDS = 48 * STATE_SCALE;  // per session
+localparam int unsigned STATE_FILL_CYCLES = 600 * STATE_SCALE;  // traffic before the sweep
+
 int unsigned state_reads_checked;
 int unsigned state_rows_valid;
 
@@ -45,9 +58,9 @@ task automatic test_state_read_traffic();
   longint unsigned windows;
 
   start_gate();
-  start_of_day(6, 6, 4);
+  start_of_day(STATE_INSTRUMENTS, STATE_ACCOUNTS, 4);
   default_traffic();
-  traffic.ids = 48;
+  traffic.ids = STATE_IDS;
   model.start_history();
   state_reads_checked = 0;
   state_rows_valid = 0;
@@ -61,7 +74,7 @@ task automatic test_state_read_traffic();
       if ($urandom_range(99) < 50) void'(random_report(1));
     end
     begin
-      wait_cycles(600);
+      wait_cycles(STATE_FILL_CYCLES);
       sweep_start   = cycle;
       orders_before = orders_seen;
       for (int unsigned set = 0; set < OPEN_SETS; set++)
