@@ -80,7 +80,8 @@ task automatic test_reset_mid_access();
   u_egress_sink.stall = 1'b1;
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'(MIDRESET_WALK_ACCOUNT));
   reg_write(REG_KILL_ACCOUNT, 32'd1);
-  limit = cycle + 400;
+  // The account's first entry can be in any set, so the wait allows a whole lap.
+  limit = cycle + PHASES * OPEN_SETS + 400;
   while (cycle < limit && !(m_egress_tvalid && m_egress_tuser[0])) @(posedge clk);
   if (!(m_egress_tvalid && m_egress_tuser[0])) tb_error("walk: no gate cancel waiting on egress");
   for (int unsigned index = 0; index < 12; index++) begin
