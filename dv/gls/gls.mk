@@ -37,6 +37,15 @@ GLS_PARTS ?= reset sim
 # n walks, because the walker launches one visit per idle slot. Putting one order or report in every
 # open-order set counts as one walk, since the stream takes one window per set. A sweep that also
 # reads every open-order row counts as the read-backs whose cycles cover it.
+# A wait for a walk counts even where the walk had already ended at the test size: kill waits out
+# the walk of its last kill pin case, the walk of account 5 and the walk of accounts 6 and 7. A wait
+# for a walk to reach a set anywhere in the table counts as one walk (reset_mid_access, for its
+# first gate cancel). walker_stall holds egress stalled through the lap of its second walk, and
+# walk_write_passed leaves the windows after each WRITE idle for the lap that follows, so neither
+# adds to its walks. Cycles that a test adds in proportion to the open-order sets count as the
+# walks whose cycles cover them: state_read_traffic runs 600 cycles of traffic per 16 sets before
+# its sweep and loads 126 more configuration rows of about 45 cycles at 4,096 entries, 11 walks in
+# all.
 pkg_value = $(shell awk -v block=$(1) -v name=$(2) '/^`(ifdef|elsif)/ {current = $$2; next} \
 	/^`else/ {current = "FULL"; next} /^`endif/ {current = ""; next} \
 	current == block && $$4 == name {sub(";", "", $$6); print $$6; exit}' rtl/erd_pkg.sv)
