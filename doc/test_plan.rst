@@ -65,7 +65,8 @@ Tests
    * - kill
      - Kill bits from AXI4-Lite at every level and from the pin with orders around the kill edge,
        cancels and replaces of a killed account, an exchange reject of a gate cancel, a second kill
-       during a walk, then a clear and trading again
+       during a walk, then a clear and trading again. The cancels, the reject and the cancel acks
+       sent for the killed account's orders name the wrong sessions (README.md, Known issues)
    * - reports
      - Every report type against every request, a fill or cancel ack beside a replace or cancel of
        the same order in both orders, exchange rejects of replaces and cancels, a cancel ack and a
@@ -97,7 +98,12 @@ Tests
        position, a replace whose delta makes the sale short, and the unrestricted class and buy side
    * - state_read_traffic
      - Every open-order, position and account state row read through the table window while an
-       order arrives in every window and a report in about half of them
+       order arrives in every window and a report in about half of them. The test build uses 48
+       order ids per session, 6 accounts and 6 instruments, and starts the sweep 600 cycles into
+       the traffic. Larger builds scale the ids and those cycles with the open-order sets, and the
+       accounts and instruments with the square root of that ratio (3,072 ids, 48 accounts, 48
+       instruments and 38,400 cycles at 4,096 entries). At least 2 x OPEN_SETS of the rows read
+       must be in use
    * - access_bound
      - State-table reads and writes with a report placed in each of the 24 windows after the
        command, or in all but the 1st, 16th or 17th, while orders flow
