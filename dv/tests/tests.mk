@@ -31,10 +31,10 @@ TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1n
 
 .PHONY: all
 
-# Runs are spread over JOBS processes and reported in list order. Each run passes its row's
-# max_cycles to the watchdog as +TIMEOUT, and a row without a whole number there is not run and
-# fails. A run passes only with its pass line and exit status 0. Lines marked known are reported and
-# counted apart, and do not fail the target. A failed build fails every run.
+# Runs are spread over JOBS processes, longest bound first, and reported in list order. Each run
+# passes its row's max_cycles to the watchdog as +TIMEOUT, and a row without a whole number there is
+# not run and fails. A run passes only with its pass line and exit status 0. Lines marked known are
+# reported and counted apart, and do not fail the target. A failed build fails every run.
 all:
 	@mkdir -p $(TB_DIR)
 	@rm -rf $(RUNS_DIR)
@@ -44,7 +44,7 @@ all:
 	rm -f $(TB_DIR)/*.status; \
 	if [ $$built -eq 1 ]; then \
 	  grep -v '^[[:space:]]*\(#\|$$\)' $(TEST_LIST) | \
-	  awk '$$3 ~ /^[1-9][0-9]*$$/ {print $$1, $$2, $$3}' | \
+	  awk '$$3 ~ /^[1-9][0-9]*$$/ {print $$1, $$2, $$3}' | sort -k 3,3nr | \
 	  xargs -P $(JOBS) -n 3 sh -c '$(TB_BIN) +TEST=$$0 $(RUN_ARGS) +verilator+seed+$$1 +TIMEOUT=$$2 \
 	    +verilator+coverage+file+$(RUNS_DIR)/$$0.$$1.dat \
 	    > $(TB_DIR)/$$0.$$1.log 2>&1; echo $$? > $(TB_DIR)/$$0.$$1.status'; \
