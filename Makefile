@@ -12,15 +12,12 @@ SIZES := SMALL PNR FULL
 size_define = $(if $(filter FULL,$(1)),,+define+ERD_SIZE_$(1))
 slang_define = $(if $(filter FULL,$(1)),,-D ERD_SIZE_$(1))
 
-# Unit testbenches compile without C++ optimization, which saves more build time than their runs
-# lose. Verilator's gate pass is off because it takes over two minutes on the open-order testbench.
-# One C++ file per piece of the model lets make mutants take most of its objects from the cache.
-# The -g0 changes no code. It gives the two precompiled headers different cache keys, because with
-# equal keys a parallel build keeps only one of them and a later build misses on the objects that
-# were compiled against the other.
+# The models compile at -O1 and their testbench processes at -O0 (dv/sim_objects.mk). Verilator's
+# gate pass is off because it takes over two minutes on the open-order testbench. One C++ file per
+# piece of the model lets make mutants take most of its objects from the cache.
 VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -j $(JOBS) --build-jobs $(JOBS) -fno-gate --output-groups 0 \
-	-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW="-O0 -g0" OPT_GLOBAL=-O0'
+	-MAKEFLAGS '-f $(CURDIR)/dv/sim_objects.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 
 # COMPILER CACHE
 # Every Verilator build compiles through one ccache folder under BUILD, so the mutant baselines and

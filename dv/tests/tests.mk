@@ -18,16 +18,14 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 # - No life pass, which takes most of the time that Verilator spends on the testbench.
 # - No gate, DFG or localize pass, so that a one-line fault does not add or drop a member of the
 #   model's class. Every object includes that header, and a change to it misses the whole cache.
-# - A -g0 in OPT_SLOW, which changes no code, so that the two precompiled headers differ in their
-#   cache key. With equal keys a parallel build compiles both at once, only one is kept, and every
-#   later build then misses on the objects built against the other.
 # The tests are tasks of one initial block, which Verilator emits as one very large coroutine. It
-# takes about ten minutes to compile with optimization and under a minute without.
+# takes about ten minutes to compile with optimization and under a minute without, so it stays at
+# -O0 while the design and the reference model compile at -O1 (dv/sim_objects.mk).
 TB_BUILD := verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 	--x-initial unique --x-assign unique -j $(JOBS) +define+ERD_SIZE_SMALL \
 	-f rtl/erd_gate.f -f dv/models/models.f -f dv/tb/tb.f -Mdir $(TB_DIR) -o Verd_tb_top \
 	$(COVERAGE_FLAGS) --output-groups 0 -fno-life -fno-life-post -fno-gate -fno-dfg -fno-localize \
-	-MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW="-O0 -g0" OPT_GLOBAL=-O0'
+	-MAKEFLAGS '-f $(CURDIR)/dv/sim_objects.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 
 .PHONY: all
 
