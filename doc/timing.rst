@@ -120,6 +120,26 @@ walker's restart from the report slot, and ``u_rate_kill`` went from +839.4 to +
 bucket path that the change does not touch. The run before it, on commit 92260fe, gave +253.8 ps
 over 142,948 endpoints.
 
+Run after the position range logic
+----------------------------------
+
+``make synth`` on commit b6be521, which adds the position range logic and the registered round
+terms of the open-order table, fails setup at 195 endpoints, all in ``u_exposure``. The worst slack
+is -4,273.1 ps over 143,633 endpoints, from ``u_exposure/round_q[9]`` (``order_new``) through
+``u_position_check`` to ``report_open_sell_q[66]``. Every other unit meets, ``u_order_table`` with
++270.4 ps at ``early_first_entry_q[5]``. The gate maps to 683,359 cells, 77,089 of them flops, and
+739 macros. The run took 55:26 of wall time at a peak of 2.49 GB (``/usr/bin/time``) beside two
+layouts and test builds.
+
+The failing paths are slew, not logic depth. ``order_moves`` (``order_new`` or ``order_replace``)
+enters ``u_position_check``, where a gated copy of it selects the order's terms of the value and
+range sums. The flow's synthesis leaves that copy on an ``INVx1`` that drives 260 loads (299 fF,
+4.2 ns of slew) and then on a second ``INVx1`` with 208 loads. Those two stages take 3.7 ns of the 6.6 ns path, and the sum tree behind them about 1 ns.
+The same logic at 4,096 entries, laid out alone as ``erd_position_check`` with the flow's buffering
+after placement, meets with +255.9 ps (see Unit layouts). The fix in the RTL, one register copy
+of ``order_moves`` per group of range sums so that no net of the synthesized netlist drives more
+than a few dozen loads, has not been made, and ``make synth`` has not been run again.
+
 Attempts
 --------
 
@@ -703,6 +723,14 @@ work tree at that commit, one after the other, with ``NUM_CORES`` at two on core
 other builds. Their RTL is that of commit e21a7b6. A figure marked with a step comes from that
 step, because the run stopped before the final report.
 
+The runs of commits 4f9015b, cb82e99 and 7b27d43 were made in two queues, each in a clone of main
+at the commit it names, with ``NUM_CORES`` at four on cores 2 to 7, beside test builds and
+``make synth``. ``erd_position_check`` was laid out on commit 4f9015b, with the position range logic
+and the budget of commit 9426eab. The budget of commit a518104 differs from it by at most 8.4 ps on
+any port, less than the 255.9 ps of setup slack that the run left. The other rows of these commits
+use the budgets of commits a518104 (``erd_exposure``) and bbfdc6b (``erd_order_table``), which are
+those of the current ``syn/budget``.
+
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
    :widths: 12 7 12 7 6 5 6 7 6 7 5 6 8 7
@@ -875,6 +903,90 @@ step, because the run stopped before the final report.
      - 0
      - 0:41:36
      - 1.9 GB
+   * - ``erd_position_check``
+     - 4f9015b
+     - all steps
+     - 46,225
+     - 0
+     - 0
+     - 22.4%
+     - 255.9
+     - 0.0
+     - 149.2
+     - 0
+     - 0
+     - 1:39:34
+     - 6.7 GB
+   * - ``erd_exposure_update``
+     - cb82e99
+     - all steps
+     - 11,283
+     - 0
+     - 0
+     - 3.4%
+     - 484.2
+     - 0.0
+     - 61.7
+     - 0
+     - 0
+     - 0:54:24
+     - 5.9 GB
+   * - ``erd_bucket_update``
+     - 7b27d43
+     - all steps
+     - 1,669
+     - 0
+     - 0
+     - 22.4%
+     - 1,079.5
+     - 0.0
+     - 73.2
+     - 0
+     - 0
+     - 0:06:49
+     - 1.4 GB
+   * - ``erd_exposure_figures``
+     - 7b27d43
+     - all steps
+     - 5,320
+     - 0
+     - 0
+     - 23.5%
+     - 499.5
+     - 0.0
+     - 91.2
+     - 0
+     - 0
+     - 0:19:49
+     - 1.8 GB
+   * - ``erd_order_resolve``
+     - 7b27d43
+     - all steps
+     - 7,733
+     - 0
+     - 0
+     - 13.3%
+     - 439.1
+     - 0.0
+     - 76.9
+     - 0
+     - 0
+     - 0:41:06
+     - 2.6 GB
+   * - ``erd_order_apply``
+     - 7b27d43
+     - all steps
+     - 4,833
+     - 0
+     - 0
+     - 8.6%
+     - 171.3
+     - 0.0
+     - 74.8
+     - 0
+     - 0
+     - 0:24:37
+     - 2.3 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -944,6 +1056,36 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 2
      - 0:47:49
      - 4.50 GB
+   * - ``erd_position_check``
+     - 4f9015b
+     - 4
+     - 1:41:19
+     - 6.98 GB
+   * - ``erd_exposure_update``
+     - cb82e99
+     - 4
+     - 0:56:11
+     - 6.20 GB
+   * - ``erd_bucket_update``
+     - 7b27d43
+     - 4
+     - 0:08:08
+     - 1.46 GB
+   * - ``erd_exposure_figures``
+     - 7b27d43
+     - 4
+     - 0:21:32
+     - 1.88 GB
+   * - ``erd_order_resolve``
+     - 7b27d43
+     - 4
+     - 0:43:04
+     - 2.71 GB
+   * - ``erd_order_apply``
+     - 7b27d43
+     - 4
+     - 0:26:26
+     - 2.42 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
@@ -992,6 +1134,16 @@ a set, and whether a sound report names the key of a new order. Since bbfdc6b ``
 made from that register and the L0 view bits alone. The budget run on bbfdc6b gives
 ``shared_set`` an input delay of 139.7 ps, so ``erd_order_apply`` has 341.2 ps to ``insert_accept``
 in place of 107.6 ps. ``erd_order_apply`` has not been laid out again with these budgets.
+
+With the budget of commit bbfdc6b (commit 7b27d43), ``erd_order_apply`` meets every figure, with
++171.3 ps of setup slack at WC and +74.8 ps of hold slack at BC, and so do the other three
+combinational tops that were laid out again with the current budgets (``erd_order_resolve``,
+``erd_exposure_figures`` and ``erd_bucket_update``) and ``erd_exposure_update`` with the split of the
+exposure flags (commit cb82e99).
+
+With its position range logic (commit 4f9015b), ``erd_position_check`` meets every figure, with
++255.9 ps of setup slack at WC and +149.2 ps of hold slack at BC. The range logic took the routed
+top from 24,332 to 46,225 cells and the run from 0:46:02 to 1:39:34.
 
 With the port budgets (commit 3770c38), ``erd_position_check`` meets every figure, with +409.7 ps
 of setup slack at WC and +129.6 ps of hold slack at BC. Its worst setup path runs from
