@@ -129,16 +129,16 @@ layout tops, their sizes and the port budgets are described in [doc/timing.rst](
 | Egress backpressure | 16 beats taken before ingress ready drops | 16 beats (eight orders) taken with egress stalled, verdicts unmoved | make test (skid_backpressure) |
 | Kill | every order 4 or more cycles after a kill rejected | kill test passes for AXI4-Lite and pin at every level | make test (kill) |
 | Walk | a set with nothing to cancel costs one idle report window; STATUS.walking down by ts + 4V + 20 with no traffic | 16 empty sets at the test size: STATUS.walking read 0 between 77 and 85 cycles after the kill, against a bound of 84 (a STATUS read takes about five cycles); 34 visits with 10 gate cancels: down between 149 and 154 cycles, bound 156 | make test (walk_rate) |
-| Clock | 425 MHz (2,353 ps) at the slow corner | worst slack +248.2 ps after synthesis at full size, no failing endpoint (commit e4532a7) | make synth |
-| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 666,153 cells, 77,086 flops and 739 macros, not met (commit e4532a7) | make synth |
+| Clock | 425 MHz (2,353 ps) at the slow corner | not met: worst slack -4,273.1 ps after synthesis at full size, at 195 endpoints, all in the position range sums of erd_position_check, where the synthesized netlist drives 260 loads from one INVx1; every other unit meets (commit b6be521). The last run before the position range logic met with +248.2 ps (commit e4532a7) | make synth |
+| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 683,359 cells, 77,089 flops and 739 macros, not met (commit b6be521) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the .ci/run rehearsal of commit bda60fe these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_bucket_update (+185.8 ps setup at WC, +73.3 ps hold at BC, commit 214feef), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad), erd_exposure_figures (+71.0 ps, +92.0 ps), erd_exposure_update (+167.0 ps, +61.6 ps) and erd_order_resolve (+30.8 ps, +76.8 ps, these three on commit 91db935). Not met: erd_order_apply and erd_position_check routed with 0 DRC and 0 unrouted but missed setup at WC by 448.8 ps and 412.5 ps (commit 91db935) on 706 ps port delays. With the port budgets, erd_position_check met every figure (+409.7 ps setup at WC, +129.6 ps hold at BC, 0 DRC, 0 unrouted, commit 3770c38), and erd_order_apply missed setup at WC by 36.1 ps at one endpoint, with 0 DRC, 0 unrouted and +72.9 ps hold at BC (commit 9426eab). The position range logic was added to erd_position_check after its layout and has not been laid out. erd_order_reduce and erd_ref_price were stopped before the end, and fourteen tops have not been laid out | make pnr TOP=module, make pnr-row |
+| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), the combinational ones on their port budgets, and erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad) on the default 706 ps input delay of expo_eval_flags_l3, which it now takes from the exposure budget and has not been laid out with. erd_order_reduce and erd_ref_price were stopped before the end in earlier runs, and fourteen tops have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
-Seven of the 21 layout tops have been laid out to the end, and six of them met every figure.
+Seven of the 21 layout tops have been laid out to the end, and all seven met every figure. Five of them were laid out on the current RTL and syn/, erd_position_check on a port budget that differs from the current one by at most 8.4 ps, and erd_check_eval before its input delay of expo_eval_flags_l3 came from the exposure budget.
 Timing, the layouts and the gate-level test are described in [doc/timing.rst](doc/timing.rst).
 
 ## Known issues
@@ -153,30 +153,29 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   to eight entries.
 - erd_ingress still passes whole lane records from stage to stage (w1 to w5), although each later
   stage is read for only some fields by its consumers.
+- make synth misses the clock at full size by 4,273.1 ps (commit b6be521). The position range
+  sums of erd_position_check take a gated copy of order_moves, which the flow's synthesis leaves on
+  one INVx1 with 260 loads and a second with 208, and the slew of those two stages is 3.7 ns of the
+  6.6 ns path. The same module laid out alone at 4,096 entries meets after the flow's buffering.
+  One register copy of order_moves per group of sums would fix it in the RTL, and has not been made.
 - make synth times setup at the slow corner only, before placement. Hold, the fast corner and
   wire delays are timed only in the unit layouts.
 - The whole gate at 4,096 entries (602,631 cells in the run of commit d1965cf) cannot be laid out
   on a 24 GB machine. Its best run passed floorplan, macro placement, the power grid, the first
   global placement and pin placement, and was stopped in the main global placement (make pnr,
   doc/timing.rst).
-- Unit layouts are not finished. Of the 21 layout tops, erd_bucket_update, erd_check_eval,
-  erd_exposure_figures, erd_exposure_update and erd_order_resolve met every figure, the
-  combinational ones on 706 ps port delays. erd_order_apply and erd_position_check were routed with
-  no unrouted net or DRC violation but missed setup at WC by 448.8 ps and 412.5 ps on those delays
-  (make pnr TOP=module, commit 91db935), because their worst paths (1,390 ps and 1,532 ps) were
-  longer than the 941 ps left between them. The combinational tops now take port delays from the
-  flops around them in their unit (make -C syn port-budget). With them, erd_position_check met every
-  figure (commit 3770c38). erd_order_apply (commit 9426eab) meets on its old worst path but misses
-  by 36.1 ps from shared_set to insert_accept, an output that feeds erd_order_images. The quick
-  synthesis of erd_order_table from which that budget came missed by 94.0 ps on a path through that
-  output. Since commit bbfdc6b the round's lane compares are registered one cycle earlier, and the
-  same run (make -C syn port-budget-erd_order_table UNIT_SIZE=PNR) meets with +286.1 ps and gives
-  insert_accept 341.2 ps in place of 107.6 ps. erd_order_apply has not been laid out again with that
-  budget. The other seven combinational tops have not been laid out with their budgets. The layout
-  of erd_position_check is of its RTL before the position range logic (commit e21a7b6), which adds
-  about 5,700 cells to the module in the quick synthesis. Runs of erd_order_reduce (in global
-  routing, -237.3 ps after placement) and erd_ref_price (in detailed routing at about 11 GB) were
-  stopped before the end, and fourteen tops have not been laid out.
+- Unit layouts are not finished. Of the 21 layout tops, erd_position_check (with its position
+  range logic), erd_exposure_update, erd_order_apply, erd_order_resolve, erd_exposure_figures,
+  erd_bucket_update and erd_check_eval met every figure (make pnr TOP=module, make pnr-row,
+  doc/timing.rst). erd_check_eval was laid out on the default input delay of expo_eval_flags_l3
+  and has not been laid out with its split from the exposure budget. Runs of erd_order_reduce (in
+  global routing, -237.3 ps after placement) and erd_ref_price (in detailed routing at about
+  11 GB) were stopped before the end in earlier rounds, and fourteen tops have not been laid out:
+  erd_ingress, erd_regs, erd_ref_tables, erd_notional_mul, erd_rate_kill, erd_audit,
+  erd_position_table, erd_account_state, erd_credit_check, erd_fwd_history, erd_report_proc,
+  erd_order_images, erd_order_reduce and erd_ref_price (the last two only partly). The logic of
+  erd_exposure and erd_order_table outside their sub-modules, and the RAM banks and slot mux of
+  erd_table_banks, are in no layout top yet.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
   unit with the combinational tops kept as modules, not from the flow's netlist. The unit inputs are launched at the slowest clock-to-output
   delay among the unit's own flops, which does not see the load that the driving flop has in other
