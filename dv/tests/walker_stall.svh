@@ -50,9 +50,7 @@ task automatic test_walker_stall();
   int unsigned sets[$] = '{1, 2, 3, 4, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15};
   logic [63:0] next_id = 64'd20000;
   logic [31:0] status;
-  logic [1:0] resp;
   longint unsigned stalled_at;
-  longint unsigned accepted;
   longint unsigned lap_end;
 
   start_gate();
@@ -106,8 +104,8 @@ task automatic test_walker_stall();
   u_egress_sink.stall = 1'b1;
   stalled_at = cycle;
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'd6);
-  u_axil.write(REG_KILL_ACCOUNT, 32'd1, resp, accepted);
-  lap_end = accepted + 1 + PHASES * OPEN_SETS + WALKER_END_SLACK;
+  reg_write(REG_KILL_ACCOUNT, 32'd1);
+  lap_end = cycle + longint'(PHASES * OPEN_SETS + WALKER_END_SLACK);
   for (int unsigned poll = 0; poll < 40 || cycle < lap_end; poll++) begin
     wait_cycles(16);
     reg_read(REG_STATUS, status);
