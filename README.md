@@ -96,21 +96,22 @@ Test command: `make ci`
 make ci runs lint, elab, test, formal, coverage and mutants. Lint and elaboration, the unit and
 top-level tests and the proofs run side by side on the machine's cores, and then the coverage
 report runs beside make mutants. Every Verilator build compiles through one ccache folder,
-build/ccache, so make mutants takes its baselines from the objects that make test compiled.
+build/ccache, so make mutants takes its baselines from the objects that make test compiled. The
+simulation models compile at -O1, except for the files that hold testbench coroutines, which stay
+at -O0 (dv/sim_objects.mk). The top-level runs start with the longest cycle bound first.
 
 A run of .ci/run from a clean clone of commit bda60fe with an empty HOME, on the eight cores of an
 otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passed. On two cores, a
 run of commit e21a7b6 took 9,287 s and 274 CPU-minutes, over the 7,200 s limit (see Known issues).
 
 make mutants is kept short because each row builds on one compile job with ccache (installed by
-.ci/run) serving what a one-line fault leaves unchanged, the testbenches compile without C++
-optimization,
-the top-level and open-order testbenches are verilated without the passes that would change the
-model's shared class header (for make test too, so that its builds fill the cache), a row stops
-at the first seed that kills it, and a row listed in dv/mutants/equivalent.tsv is proved before it
-is built, so that it is built and run only when its proof does not pass. A top-level run that hangs
-is stopped by the testbench watchdog at the cycle bound that dv/tests/test_list gives it. A proof is
-limited to 600 s on one core.
+.ci/run) serving what a one-line fault leaves unchanged, the testbench coroutines compile without
+C++ optimization, the top-level and open-order testbenches are verilated without the passes that
+would change the model's shared class header (for make test too, so that its builds fill the
+cache), a row stops at the first seed that kills it, and a row listed in dv/mutants/equivalent.tsv
+is proved before it is built, so that it is built and run only when its proof does not pass. A
+top-level run that hangs is stopped by the testbench watchdog at the cycle bound that
+dv/tests/test_list gives it. A proof is limited to 600 s on one core.
 
 make pnr lays out the whole gate with every table cut to 4,096 entries. At that size the gate still
 has 602,631 cells, far more than routes on a 24 GB machine, so its units are also laid out one at a
@@ -209,8 +210,8 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   but the CPU time alone is more than twice the limit's 7,200 s per core. On eight idle cores the
   same commit passed CI in 2,896 s. Since then the equivalence proofs run before their rows are
   built, which saves six row builds, and the test list has grown. The largest costs are the
-  top-level testbench build (about 1,000 s of CPU with an empty cache), the list of runs at -O0,
-  and one Verilator conversion and link of the whole testbench per top-level mutant row. The
+  top-level testbench build (about 1,000 s of CPU with an empty cache), the list of runs, and one
+  Verilator conversion and link of the whole testbench per top-level mutant row. The
   open-order unit testbench is verilated without the life, DFG and localize passes
   (dv/unit/order_table.f), because rows m37, m49 and m50 changed its class header and recompiled it
   whole. That took make mutants ROWS="m37 m49 m50" from 724 to 182 s of CPU.
@@ -218,13 +219,49 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   recompiles its testbench. The same passes turned off would cost more run time than they save
   (booth run 171 s instead of 47 s, exposure run 81 s instead of 59 s), so those testbenches keep
   them.
-- The top-level model is still compiled at -O0. The C++ file of the test coroutine (34 MB) took more
-  than 723 s of CPU at -O1 without finishing, against 172 s at -O0. A build with that file at -O0
-  and the rest at -O1 was stopped after 30 of its 146 objects, so its build time, its run speed and
-  the cost of mutant rows that recompile model files at -O1 are not known. At -O0 the build command
-  of make top-test takes 1,012 s of CPU with an empty cache and 87 s with a full one, and ten runs
-  of the list took 267 s, about 1.1 s per 1,000 cycles of their bounds, or roughly 3,250 s for the
-  whole list by that rate.
+- The top-level model compiles at -O1 except for its 66 files of testbench coroutines, because the
+  largest of them (the tests, 35 MB) took more than 723 s of CPU at -O1 without finishing, against
+  172 s at -O0. We measured the build command of make top-test and three of its runs on commit
+  df7c3c1 (all at -O0) and on commit ac3e382, with JOBS=2 and an empty private ccache for each
+  build. The six cores were shared with other builds throughout (load 11 to 18), so every figure is
+  high, and the same Verilator conversion took 103 s of CPU in one rebuild and 136 s in the other.
+  The three runs left byte-identical coverage data on both builds.
+
+  | Measured (CPU s) | df7c3c1 | ac3e382 |
+  | --- | --- | --- |
+  | Top-level build, empty cache | 1,548 (1,587 s wall) | 1,591 (1,642 s wall) |
+  | Top-level rebuild with the fault of m29, one job | 167 | 294 |
+  | smoke 1, full_rate 1, random_mix 1 | 5.4, 75.7, 118.2 | 3.1, 44.0, 68.5 |
+  | exposure unit testbench, build and run, one job | 152, 98 | 153, 52 |
+  | booth unit testbench, build and run, one job | 88, 77 | 135, 6 |
+
+  A one-line fault shifts the split of the combinational functions that follow it, so the rebuild of
+  m29 recompiled 9 of the 197 objects, among them the three largest model files, and that now costs
+  90 to 130 s more per top-level row that builds. The runs take about 42% less CPU. On the tree of
+  commit ac3e382 (with OPT_SLOW still -O0 -g0, which gives the same objects), make top-test with a
+  full cache passed 185 of 185 runs in 4,437 s (3,935 s of CPU), so at -O0 the same list would have
+  taken about 2,700 s more CPU on this machine, against 1,400 to 1,900 s lost by the 15 top-level
+  rows that build. make coverage-report on those runs gave the same totals as before (2,645 of 2,646
+  lines, 1,298 of 1,311 branches, 115 of 115 cover points), and make unit-test passed all five
+  testbenches.
+- About 65% of the CPU of full_rate 1 at -O1 goes to committing the testbench's non-blocking
+  assignments (perf record on the build above). Verilator inlines u_axil.write and u_axil.read at
+  each of about 2,000 call sites, and every inlined non-blocking assignment gets a flag of its own,
+  69,485 of them for the AXI4-Lite driver signals, which the model tests each time its NBA region
+  runs. These flags and the variables of the inlined tasks also make up most of the 24 MB class
+  header, which every object reads through a 312 MB precompiled header. Verilator will not keep the
+  tasks out of line (no_inline_task or -fno-inline-funcs fail with IMPURE) because they use
+  variables of erd_axil_master. A driver whose tasks hand each transfer to one process of its own
+  would remove most of both costs, but it changes the testbench's timing code and has not been
+  tried.
+- Building the gate apart from the testbench, as a Verilator hierarchical block, was tried once and
+  not kept. The checkers bound into erd_gate must then sit inside a wrapper module, because the
+  testbench's own pass binds them to the block's empty stub. In the trial build the testbench pass
+  took 92 s of CPU and the block 25 s, and a mutant row would still run both. The generated makefile
+  verilated the block twice at once with -j 2, and the runs at -O0 took 7 to 15% more CPU (full_rate
+  87.0 s, random_mix 126.8 s). Every run also crashed at exit while writing coverage, because the
+  block's final code deletes its model, and the coverage counters with it, before the main program
+  writes the file.
 - The reference model decides whether an entry written back with both cancel flags clear while a
   kill bit is set gets a second gate cancel from the visit slot of its next gate cancel, which the
   audit record's timestamp places before or after the WRITE's report slot. When that record was
