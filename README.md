@@ -101,8 +101,9 @@ simulation models compile at -O1, except for the files that hold testbench corou
 at -O0 (dv/sim_objects.mk). The top-level runs start with the longest cycle bound first.
 
 A run of .ci/run from a clean clone of commit bda60fe with an empty HOME, on the eight cores of an
-otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passed. On two cores, a
-run of commit e21a7b6 took 9,287 s and 274 CPU-minutes, over the 7,200 s limit (see Known issues).
+otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passed. On two cores of
+a loaded machine, commit 4f9015b took 7,105 s, inside the 7,200 s CI limit by little (see Known
+issues).
 
 make mutants is kept short because each row builds on one compile job with ccache (installed by
 .ci/run) serving what a one-line fault leaves unchanged, the testbench coroutines compile without
@@ -209,14 +210,16 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   there whatever its watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use,
   and its traffic (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill
   2,048 at that size. This comes from reading the tests and has not been run.
-- .ci/run does not fit the 7,200 s CI limit on two cores. A run of commit e21a7b6 from a clean
-  clone with an empty HOME, on two cores (taskset -c 6,7), took 9,287 s and 274 CPU-minutes, and
-  every target passed: the top-level build and list took about 100 minutes and make mutants 3,625 s
-  with two rows at a time (6,263 s of CPU in the rows). The other six cores ran helper builds, which
-  held all the memory for part of the first hour, so the figure is high by an unmeasured amount,
-  but the CPU time alone is more than twice the limit's 7,200 s per core. On eight idle cores the
-  same commit passed CI in 2,896 s. Since then the equivalence proofs run before their rows are
-  built, which saves six row builds, and the test list has grown. The largest costs are the
+- .ci/run does not yet fit the 6,000 s that we allow it on two cores. A run of commit 4f9015b from
+  a clean clone with an empty HOME, on two cores (taskset -c 0,1, nproc 2) with nothing else on
+  them, passed every target in 7,105 s and 13,688 s of CPU (/usr/bin/time): the top-level build
+  took about 21 minutes, the list of runs about 55 minutes and make mutants 2,746 s with two rows
+  at a time (4,672 s of CPU in the rows). The other six cores ran two layouts and other test builds
+  throughout, so the figure is high by an unmeasured amount. The simulation models now compile at -O1 and
+  the longest runs start first (below), and a two-core run of commit 0007b71, which has them, was
+  started but had not finished when this was written: its top-level build took about 27 minutes
+  and its first 81 runs (the longest ones) 20 minutes. An earlier run of commit e21a7b6 on two cores
+  took 9,287 s. The largest costs are the
   top-level testbench build (about 1,000 s of CPU with an empty cache), the list of runs, and one
   Verilator conversion and link of the whole testbench per top-level mutant row. The
   open-order unit testbench is verilated without the life, DFG and localize passes
