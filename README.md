@@ -217,8 +217,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   at a time (4,672 s of CPU in the rows). The other six cores ran two layouts and other test builds
   throughout, so the figure is high by an unmeasured amount. The simulation models now compile at -O1 and
   the longest runs start first (below), and a two-core run of commit 0007b71, which has them, was
-  started but had not finished when this was written: its top-level build took about 27 minutes
-  and its first 81 runs (the longest ones) 20 minutes. An earlier run of commit e21a7b6 on two cores
+  started but had not finished when this was written: its first phase (lint, elaboration, header,
+  unit tests, formal, and the top-level build and 189 runs, all passing) took 54 minutes, against
+  about 76 minutes for commit 4f9015b, and make mutants had not finished. An earlier run of commit e21a7b6 on two cores
   took 9,287 s. The largest costs are the
   top-level testbench build (about 1,000 s of CPU with an empty cache), the list of runs, and one
   Verilator conversion and link of the whole testbench per top-level mutant row. The
