@@ -230,20 +230,21 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   | Measured (CPU s) | df7c3c1 | ac3e382 |
   | --- | --- | --- |
   | Top-level build, empty cache | 1,548 (1,587 s wall) | 1,591 (1,642 s wall) |
-  | Top-level rebuild with the fault of m29, one job | 167 | 294 |
+  | Top-level rebuild with the fault of m29, one job, load 16 | 167 | 294 |
   | smoke 1, full_rate 1, random_mix 1 | 5.4, 75.7, 118.2 | 3.1, 44.0, 68.5 |
   | exposure unit testbench, build and run, one job | 152, 98 | 153, 52 |
   | booth unit testbench, build and run, one job | 88, 77 | 135, 6 |
 
   A one-line fault shifts the split of the combinational functions that follow it, so the rebuild of
-  m29 recompiled 9 of the 197 objects, among them the three largest model files, and that now costs
-  90 to 130 s more per top-level row that builds. The runs take about 42% less CPU. On the tree of
-  commit ac3e382 (with OPT_SLOW still -O0 -g0, which gives the same objects), make top-test with a
-  full cache passed 185 of 185 runs in 4,437 s (3,935 s of CPU), so at -O0 the same list would have
-  taken about 2,700 s more CPU on this machine, against 1,400 to 1,900 s lost by the 15 top-level
-  rows that build. make coverage-report on those runs gave the same totals as before (2,645 of 2,646
-  lines, 1,298 of 1,311 branches, 115 of 115 cover points), and make unit-test passed all five
-  testbenches.
+  m29 recompiled 9 of the 197 objects, among them the three largest model files. Alone and at a load
+  of 16, that rebuild took 127 s more CPU at -O1. In make mutants ROWS="m29 m33", run later at a
+  load of about 10 on the cache of each commit's build, row m29 took 130 s of CPU on df7c3c1 and
+  131 s on ac3e382, build and run together. The runs take about 42% less CPU. On the tree of commit
+  ac3e382 (with OPT_SLOW still -O0 -g0, which gives the same objects), make top-test with a full
+  cache passed 185 of 185 runs in 4,437 s (3,935 s of CPU), so at -O0 the same list would have taken
+  about 2,700 s more CPU on this machine. make coverage-report on those runs gave the same totals as
+  before (2,645 of 2,646 lines, 1,298 of 1,311 branches, 115 of 115 cover points), and make
+  unit-test passed all five testbenches.
 - About 65% of the CPU of full_rate 1 at -O1 goes to committing the testbench's non-blocking
   assignments (perf record on the build above). Verilator inlines u_axil.write and u_axil.read at
   each of about 2,000 call sites, and every inlined non-blocking assignment gets a flag of its own,
