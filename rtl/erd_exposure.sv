@@ -238,20 +238,44 @@ module erd_exposure
     return flags;
   endfunction
 
+  round_flags_t round_reset;
+  round_flags_t round_next;
   round_flags_t round_q;
+
+  assign round_reset = decode_round(LANE_IDLE, LANE_IDLE, '0, '0);
+  assign round_next = decode_round(
+      ingress_all_order_w3, ingress_all_report_w3, account_index_w3, position_set_w3
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round_q <= decode_round(LANE_IDLE, LANE_IDLE, '0, '0);
+      round_q <= round_reset;
     end else if (phase[3]) begin
-      round_q <= decode_round(ingress_all_order_w3, ingress_all_report_w3, account_index_w3,
-                              position_set_w3);
+      round_q <= round_next;
     end
   end
 
   logic order_moves;
 
   assign order_moves = round_q.order_new || round_q.order_replace;
+
+  // Every sum of the order's image in erd_position_check takes its own copy of these two flags.
+  // Each copy has a process of its own and is kept, so that synthesis does not merge them.
+  logic [ORDER_IMAGE_SUMS-1:0] order_moves_copy_q;
+  logic [ORDER_IMAGE_SUMS-1:0] report_into_order_copy_q;
+
+  for (genvar copy = 0; copy < ORDER_IMAGE_SUMS; copy++) begin : g_round_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_moves_copy_q[copy] <= round_reset.order_new || round_reset.order_replace;
+        report_into_order_copy_q[copy] <= round_reset.report_first && round_reset.same_position;
+      end else if (phase[3]) begin
+        order_moves_copy_q[copy] <= round_next.order_new || round_next.order_replace;
+        report_into_order_copy_q[copy] <= round_next.report_first && round_next.same_position;
+      end
+    end
+  end
 
   // Only a replace takes over the starting point of a report on its entry. A cancel moves no
   // reservation, so the report's change stays in the order's images.
@@ -426,27 +450,29 @@ module erd_exposure
   logic short_positive;
 
   erd_position_check u_position_check (
-      .order_base      (order_position_base),
-      .report_base     (position_l1[LANE_REPORT]),
-      .order_change    (otable_expo_order_reservation_l2),
-      .report_change   (report_change),
-      .fill_quantity   (ingress_all_report_w4.quantity),
-      .fill            (round_q.fill),
-      .order_moves     (order_moves),
-      .report_first    (round_q.report_first),
-      .same_position   (round_q.same_position),
-      .same_entry      (same_entry),
-      .long_limit      (long_limit_w4),
-      .short_limit     (short_limit_w4),
-      .order_net       (order_net),
-      .order_open_buy  (order_open_buy),
-      .order_open_sell (order_open_sell),
-      .report_net      (report_net),
-      .report_open_buy (report_open_buy),
-      .report_open_sell(report_open_sell),
-      .long_over       (long_over),
-      .short_over      (short_over),
-      .short_positive  (short_positive)
+      .order_base            (order_position_base),
+      .report_base           (position_l1[LANE_REPORT]),
+      .order_change          (otable_expo_order_reservation_l2),
+      .report_change         (report_change),
+      .fill_quantity         (ingress_all_report_w4.quantity),
+      .fill                  (round_q.fill),
+      .order_moves           (order_moves),
+      .report_first          (round_q.report_first),
+      .same_position         (round_q.same_position),
+      .same_entry            (same_entry),
+      .order_moves_copy      (order_moves_copy_q),
+      .report_into_order_copy(report_into_order_copy_q),
+      .long_limit            (long_limit_w4),
+      .short_limit           (short_limit_w4),
+      .order_net             (order_net),
+      .order_open_buy        (order_open_buy),
+      .order_open_sell       (order_open_sell),
+      .report_net            (report_net),
+      .report_open_buy       (report_open_buy),
+      .report_open_sell      (report_open_sell),
+      .long_over             (long_over),
+      .short_over            (short_over),
+      .short_positive        (short_positive)
   );
 
   logic [NOTIONAL_WIDTH-1:0] order_open_low;

@@ -542,6 +542,10 @@ package erd_pkg;
     logic [NOTIONAL_SUM_WIDTH-1:0] sum;
   } release_t;
 
+  // LOOP: sums of the order's image in the position check, each gated by its own copy of the
+  // round flags
+  localparam int unsigned ORDER_IMAGE_SUMS = 16;
+
   // LOOP: report effect on the flags of its entry, for one outcome of an earlier order
   typedef struct packed {
     logic rewalk;  // a rejected cancel, so the walker starts another lap

@@ -19,6 +19,10 @@ module erd_position_check
     input logic same_position,
     input logic same_entry,
 
+    // One copy per sum of the order's image, of order_moves and of report_first && same_position
+    input logic [ORDER_IMAGE_SUMS-1:0] order_moves_copy,
+    input logic [ORDER_IMAGE_SUMS-1:0] report_into_order_copy,
+
     input logic [POSITION_WIDTH-1:0] long_limit,
     input logic [POSITION_WIDTH-1:0] short_limit,
 
@@ -124,15 +128,16 @@ module erd_position_check
 
   // SHARED CHANGES
   logic report_into_order;
-  logic report_quantity_into_order;
   logic order_into_report;
   logic [QUANTITY_WIDTH-1:0] order_before;
+  logic [QUANTITY_WIDTH-1:0] own_before;
 
   assign report_into_order = report_first && same_position;
-  assign report_quantity_into_order = report_into_order && !same_entry;
   assign order_into_report = !report_first && same_position && order_moves;
   assign order_before = same_entry ? report_change[REJECT].quantity_before
                                    : order_change.quantity_before;
+  assign own_before = same_entry ? report_change[REJECT].quantity_after
+                                 : order_change.quantity_before;
 
   // One sum per value: base, two terms and the constant.
   localparam int VALUE_ROWS = 2 * TERM_ROWS + 2;
@@ -150,35 +155,66 @@ module erd_position_check
   endfunction
 
   // ORDER IMAGE
-  term_t order_net_term;
-  term_t order_net_negated;
-  term_t order_buy_report;
-  term_t order_buy_order;
-  term_t order_sell_report;
-  term_t order_sell_order;
+  // The flags that include a term also form its sign bits and constant, which every sum repeats in
+  // about twenty columns of its tree. Each sum of the order's image therefore builds its terms
+  // from its own copy of the flags, because one shared flag loaded hundreds of tree inputs.
+  typedef struct packed {
+    term_t net;
+    term_t net_negated;
+    term_t buy_report;
+    term_t buy_order;
+    term_t sell_report;
+    term_t sell_order;
+    term_t own;
+  } order_terms_t;
 
-  assign order_net_term = fill_term(report_change[REJECT], report_into_order, 1'b0);
-  assign order_net_negated = fill_term(report_change[REJECT], report_into_order, 1'b1);
-  assign order_buy_report = quantity_term(
-      report_change[REJECT], report_change[REJECT].quantity_before, report_quantity_into_order, 1'b0
-  );
-  assign order_buy_order = quantity_term(order_change, order_before, order_moves, 1'b0);
-  assign order_sell_report = quantity_term(
-      report_change[REJECT], report_change[REJECT].quantity_before, report_quantity_into_order, 1'b1
-  );
-  assign order_sell_order = quantity_term(order_change, order_before, order_moves, 1'b1);
+  function automatic order_terms_t order_terms(input logic moves, input logic report_into);
+    order_terms_t terms;
+    logic report_quantity_into;
+    report_quantity_into = report_into && !same_entry;
+    terms.net = fill_term(report_change[REJECT], report_into, 1'b0);
+    terms.net_negated = fill_term(report_change[REJECT], report_into, 1'b1);
+    terms.buy_report = quantity_term(report_change[REJECT], report_change[REJECT].quantity_before,
+                                     report_quantity_into, 1'b0);
+    terms.buy_order = quantity_term(order_change, order_before, moves, 1'b0);
+    terms.sell_report = quantity_term(report_change[REJECT], report_change[REJECT].quantity_before,
+                                      report_quantity_into, 1'b1);
+    terms.sell_order = quantity_term(order_change, order_before, moves, 1'b1);
 
-  // A report first on the position can take open buy or open sell below 0 when a row written
-  // through the table window no longer matches the open orders. The order then starts from 0, so
-  // its own change is also summed alone, from the entry the report left.
-  term_t order_own;
+    // A report first on the position can take open buy or open sell below 0 when a row written
+    // through the table window no longer matches the open orders. The order then starts from 0,
+    // so its own change is also summed alone, from the entry the report left.
+    terms.own = quantity_term(order_change, own_before, moves, order_change.sell);
+    return terms;
+  endfunction
 
-  assign order_own = quantity_term(
-      order_change,
-      same_entry ? report_change[REJECT].quantity_after : order_change.quantity_before,
-      order_moves,
-      order_change.sell
-  );
+  order_terms_t [ORDER_IMAGE_SUMS-1:0] order_image_terms;
+
+  always_comb begin
+    for (int copy = 0; copy < ORDER_IMAGE_SUMS; copy++) begin
+      order_image_terms[copy] = order_terms(order_moves_copy[copy], report_into_order_copy[copy]);
+    end
+  end
+
+  // Rows of one value of the order's image, which read only the terms of that value.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [VALUE_ROWS*W-1:0] net_rows(input order_terms_t terms);
+    return value_rows(signed_widen(order_base.net), terms.net, '0);
+  endfunction
+
+  function automatic logic [VALUE_ROWS*W-1:0] minus_net_rows(input order_terms_t terms);
+    return
+        value_rows(~signed_widen(order_base.net), terms.net_negated, '{constant: W'(1), rows: '0});
+  endfunction
+
+  function automatic logic [VALUE_ROWS*W-1:0] buy_rows(input order_terms_t terms);
+    return value_rows(W'(order_base.open_buy), terms.buy_report, terms.buy_order);
+  endfunction
+
+  function automatic logic [VALUE_ROWS*W-1:0] sell_rows(input order_terms_t terms);
+    return value_rows(W'(order_base.open_sell), terms.sell_report, terms.sell_order);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // RANGE OF THE START
   // A fill or a quantity change is below 2^32, so only the low 32 bits of the start need a carry.
@@ -223,6 +259,16 @@ module erd_position_check
 
   localparam int OWN = 9;
 
+  // Copy of the flags for each sum of the order's image: net, open buy, open sell, the order's
+  // own change, then the checks and the range checks.
+  localparam int OWN_COPY = 3;
+  localparam int CHECK_COPY = 4;
+  localparam int RANGE_COPY = CHECK_COPY + CHECKS;
+
+  if (RANGE_COPY + RANGE_CHECKS != ORDER_IMAGE_SUMS) begin : g_copy_count
+    $error("ORDER_IMAGE_SUMS must count the sums of the order's image");
+  end
+
   localparam int LONG_NET_HIGH = 0;
   localparam int LONG_NET_LOW = 1;
   localparam int LONG_FLOOR = 2;
@@ -240,28 +286,19 @@ module erd_position_check
   logic [RANGE_CHECKS-1:0][RANGE_ROWS*W-1:0] range_sets;
   logic [RANGE_CHECKS-1:0][W-1:0] range_sums;
 
-  always_comb begin
-    logic [VALUE_ROWS*W-1:0] order_net_rows;
-    logic [VALUE_ROWS*W-1:0] order_minus_net_rows;
-    logic [VALUE_ROWS*W-1:0] order_buy_rows;
-    logic [VALUE_ROWS*W-1:0] order_sell_rows;
-    term_t order_buy_net_high;
-    term_t order_buy_net_low;
-    term_t order_sell_net_high;
-    term_t order_sell_net_low;
-    order_buy_net_high = with_constant(order_buy_order, NET_MAX_WIDE);
-    order_buy_net_low = with_constant(order_buy_order, NET_MIN_WIDE);
-    order_sell_net_high = with_constant(order_sell_order, NET_MAX_NEGATED);
-    order_sell_net_low = with_constant(order_sell_order, NET_MIN_NEGATED);
-    order_net_rows = value_rows(signed_widen(order_base.net), order_net_term, '0);
-    order_minus_net_rows =
-        value_rows(~signed_widen(order_base.net), order_net_negated, '{constant: W'(1), rows: '0});
-    order_buy_rows = value_rows(W'(order_base.open_buy), order_buy_report, order_buy_order);
-    order_sell_rows = value_rows(W'(order_base.open_sell), order_sell_report, order_sell_order);
+  // The long compare at net 2^47 - 1 takes that value in its limit row. Added to the order's
+  // constant, it would drive some 46 columns of the tree from one net.
+  logic [W-1:0] long_limit_net_high;
 
-    value_sets[0] = order_net_rows;
-    value_sets[1] = order_buy_rows;
-    value_sets[2] = order_sell_rows;
+  assign long_limit_net_high = ~W'(long_limit) + NET_MAX_WIDE;
+
+  always_comb begin
+    order_terms_t terms;
+    term_t order_with_net;  // the order's term with a limited net in its constant
+
+    value_sets[0] = net_rows(order_image_terms[0]);
+    value_sets[1] = buy_rows(order_image_terms[1]);
+    value_sets[2] = sell_rows(order_image_terms[2]);
     for (int outcome = 0; outcome < OUTCOMES; outcome++) begin
       logic order_included;
       order_included = order_into_report && outcome == ACCEPT;
@@ -285,41 +322,54 @@ module erd_position_check
       );
     end
 
-    value_sets[OWN] = value_rows('0, order_own, '0);
+    value_sets[OWN] = value_rows('0, order_image_terms[OWN_COPY].own, '0);
 
     // net + open buy - long limit - 1 >= 0 is over the long limit, open sell - net - short
     // limit - 1 >= 0 over the short limit, and open sell - net - 1 >= 0 a short sale.
-    check_sets[0] = {~W'(long_limit), order_buy_rows, order_net_rows};
-    check_sets[1] = {~W'(short_limit), order_minus_net_rows, order_sell_rows};
-    check_sets[2] = {~W'(0), order_minus_net_rows, order_sell_rows};
+    terms = order_image_terms[CHECK_COPY];
+    check_sets[0] = {~W'(long_limit), buy_rows(terms), net_rows(terms)};
+    terms = order_image_terms[CHECK_COPY+1];
+    check_sets[1] = {~W'(short_limit), minus_net_rows(terms), sell_rows(terms)};
+    terms = order_image_terms[CHECK_COPY+2];
+    check_sets[2] = {~W'(0), minus_net_rows(terms), sell_rows(terms)};
 
     // The compares again for a start that a report limited: net at 2^47 - 1 or -2^47, or the
     // order's own change alone where the report left its side at 0.
-    range_sets[LONG_NET_HIGH] = {
-      ~W'(long_limit), value_rows(W'(order_base.open_buy), order_buy_report, order_buy_net_high)
-    };
+    terms = order_image_terms[RANGE_COPY+LONG_NET_HIGH];
+    range_sets[LONG_NET_HIGH] = {long_limit_net_high, buy_rows(terms)};
+    terms = order_image_terms[RANGE_COPY+LONG_NET_LOW];
+    order_with_net = with_constant(terms.buy_order, NET_MIN_WIDE);
     range_sets[LONG_NET_LOW] = {
-      ~W'(long_limit), value_rows(W'(order_base.open_buy), order_buy_report, order_buy_net_low)
+      ~W'(long_limit), value_rows(W'(order_base.open_buy), terms.buy_report, order_with_net)
     };
+    terms = order_image_terms[RANGE_COPY+LONG_FLOOR];
     range_sets[LONG_FLOOR] = {
-      ~W'(long_limit), value_rows(signed_widen(order_base.net), order_net_term, order_own)
+      ~W'(long_limit), value_rows(signed_widen(order_base.net), terms.net, terms.own)
     };
-    range_sets[LONG_FLOOR_NET_HIGH] = {~W'(long_limit), value_rows(NET_MAX_WIDE, order_own, '0)};
+    terms = order_image_terms[RANGE_COPY+LONG_FLOOR_NET_HIGH];
+    range_sets[LONG_FLOOR_NET_HIGH] = {~W'(long_limit), value_rows(NET_MAX_WIDE, terms.own, '0)};
+    terms = order_image_terms[RANGE_COPY+SHORT_NET_HIGH];
+    order_with_net = with_constant(terms.sell_order, NET_MAX_NEGATED);
     range_sets[SHORT_NET_HIGH] = {
-      ~W'(short_limit), value_rows(W'(order_base.open_sell), order_sell_report, order_sell_net_high)
+      ~W'(short_limit), value_rows(W'(order_base.open_sell), terms.sell_report, order_with_net)
     };
+    terms = order_image_terms[RANGE_COPY+SHORT_NET_LOW];
+    order_with_net = with_constant(terms.sell_order, NET_MIN_NEGATED);
     range_sets[SHORT_NET_LOW] = {
-      ~W'(short_limit), value_rows(W'(order_base.open_sell), order_sell_report, order_sell_net_low)
+      ~W'(short_limit), value_rows(W'(order_base.open_sell), terms.sell_report, order_with_net)
     };
+    terms = order_image_terms[RANGE_COPY+SHORT_FLOOR];
     range_sets[SHORT_FLOOR] = {
       ~W'(short_limit),
-      value_rows(~signed_widen(order_base.net), order_net_negated, with_constant(order_own, W'(1)))
+      value_rows(~signed_widen(order_base.net), terms.net_negated, with_constant(terms.own, W'(1)))
     };
+    terms = order_image_terms[RANGE_COPY+SHORT_FLOOR_NET_LOW];
     range_sets[SHORT_FLOOR_NET_LOW] = {
-      ~W'(short_limit), value_rows(NET_MIN_NEGATED, order_own, '0)
+      ~W'(short_limit), value_rows(NET_MIN_NEGATED, terms.own, '0)
     };
+    terms = order_image_terms[RANGE_COPY+POSITIVE_FLOOR];
     range_sets[POSITIVE_FLOOR] = {
-      W'(0), value_rows(~signed_widen(order_base.net), order_net_negated, order_own)
+      W'(0), value_rows(~signed_widen(order_base.net), terms.net_negated, terms.own)
     };
   end
 
