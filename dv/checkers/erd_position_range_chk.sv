@@ -23,7 +23,13 @@ module erd_position_range_chk
     input logic checked_position,
     input logic order_sell,
     input logic long_over,
-    input logic short_over
+    input logic short_over,
+
+    // ROUND FLAGS and their copies for the sums of the order's image
+    input logic order_moves,
+    input logic report_into_order,
+    input logic [ORDER_IMAGE_SUMS-1:0] order_moves_copy,
+    input logic [ORDER_IMAGE_SUMS-1:0] report_into_order_copy
 );
 
   localparam int NET = 0;
@@ -90,6 +96,12 @@ module erd_position_range_chk
       phase[2] && checked_position && order_sell && !short_over |-> !open_above(
       order_sum[SELL]
   ));
+
+  // Every copy holds the value of its flag in every cycle.
+  round_copies_match_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_moves_copy == {ORDER_IMAGE_SUMS{order_moves}}
+      && report_into_order_copy == {ORDER_IMAGE_SUMS{report_into_order}});
 
   // verilator lint_on SYNCASYNCNET
 
