@@ -13,7 +13,7 @@ FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CU
 flow_value = $(shell $(FLOW) ERD_SIZE=$(1) print-$(2) | sed -n 's/^$(2): //p')
 flow_results = $(WORK_HOME)/results/asap7/erd_gate_$(1)/base
 
-.PHONY: synth synth-timing synth-pnr pnr pnr-row unit-timing
+.PHONY: synth synth-timing synth-top synth-pnr pnr pnr-row unit-timing
 
 # FULL SIZE
 synth:
@@ -27,6 +27,18 @@ synth-timing:
 	  LIBERTY_FILES="$(call flow_value,$(SIZE),WC_LIB_FILES)" \
 	  sta -no_init -no_splash -threads $(NUM_CORES) -exit $(CURDIR)/report_timing.tcl \
 	  | tee $(WORK_HOME)/reports/erd_gate_$(SIZE)_timing.rpt
+
+# One layout top at full size through the flow's own synthesis, which keeps the module boundaries
+# that make synth keeps, timed on its port budget where it has one. It shows a path of make synth
+# inside the top in minutes rather than an hour.
+synth-top:
+	$(FLOW) ERD_SIZE=FULL ERD_TOP=$(TOP) synth
+	@mkdir -p $(WORK_HOME)/reports
+	NETLIST=$(WORK_HOME)/results/asap7/$(TOP)_FULL/base/1_2_yosys.v TOP=$(TOP) \
+	  SDC_FILE=$(CURDIR)/constraint.sdc $(if $(wildcard budget/$(TOP).sdc),ERD_PORT_BUDGET=$(CURDIR)/budget/$(TOP).sdc) \
+	  LIBERTY_FILES="$(call flow_value,FULL,WC_LIB_FILES)" \
+	  sta -no_init -no_splash -threads $(NUM_CORES) -exit $(CURDIR)/report_timing.tcl \
+	  | tee $(WORK_HOME)/reports/$(TOP)_FULL_timing.rpt
 
 # LAYOUT
 # The gate and each unit are laid out from one config and SDC, each under its own flow nickname.
