@@ -377,15 +377,15 @@ script checks the last two:
        ``report_hit_reject``) feed eight inputs of ``erd_order_images``. The two instances of
        ``erd_order_reduce`` and of ``erd_order_resolve`` meet on no path.
    * - ``make -C syn port-budget-erd_exposure UNIT_SIZE=PNR``
-     - a518104
+     - 3dd45c1
      - 135.9 ps
      - No chain. ``expo_eval_flags_l3`` arrives at 540.1 ps and takes 242.9 ps to the flops of
-       ``erd_check_eval``, so it is split at 1,325.1 ps.
+       ``erd_check_eval``, so it is split at 1,325.1 ps, as on commit a518104.
 
 The scripts do not report the unit's own slack. A separate OpenSTA query on each budget netlist,
 with the same clock and unit port delays (242.9 ps on ``expo_eval_flags_l3`` for the exposure
 run), gives a worst slack of +286.1 ps in ``erd_order_table`` (no failing endpoint of 23,816) and
-+361.8 ps in ``erd_exposure``, at ``report_open_low_q``. The worst path of ``erd_order_table`` runs
++384.9 ps in ``erd_exposure``, at ``report_open_low_q`` (+361.8 ps on commit a518104). The worst path of ``erd_order_table`` runs
 from ``ingress_all_report_w3[123]`` through the history merge of round W+3 and
 ``g_reduce[1].u_reduce`` to ``early_second_entry_q``. The paths through ``u_apply/insert_accept``
 have +449.5 ps. Before the round terms were registered (see Unit layouts), the same query gave
@@ -396,13 +396,15 @@ endpoints. The run of ``erd_exposure`` on commit 9426eab, before the position ra
 Beside other builds, the order table run on bbfdc6b took 18:54 for both steps at a peak of 0.79 GB
 (``/usr/bin/time``), while other builds held most of the machine's memory. On commit a518104 the
 netlist step took 3:26 for ``erd_exposure``, and the timing step took 1:32, including the
-``unit-timing`` run of ``erd_check_eval``. Their memory was not measured.
+``unit-timing`` run of ``erd_check_eval``. Their memory was not measured. On commit 3dd45c1 the
+whole exposure target took 6:05 at a peak of 0.64 GB (``/usr/bin/time``) beside other builds.
 
 With the budgets, the worst paths of the two failed layouts get more room than the 941 ps they had.
 ``erd_order_apply`` has 2,047 ps from ``report_lane`` (254.1 ps) to ``order_reservation``
 (51.8 ps), and ``erd_position_check`` has 2,126.6 ps from ``report_first`` (181.2 ps) to
 ``long_over`` (45.2 ps), against 2,130.3 ps in the budget of commit 9426eab with which it was laid
-out before. The chained outputs of ``erd_order_apply`` get less. ``insert_accept`` must be ready
+out before. The budget of commit 3dd45c1 gives it 2,116.1 ps on that path (189.0 ps and 47.9 ps).
+The chained outputs of ``erd_order_apply`` get less. ``insert_accept`` must be ready
 480.9 ps after the edge (output delay 1,872.1 ps).
 
 Paths between layout tops
@@ -434,7 +436,7 @@ delays, so the fragment refers to ``port_reference`` and is only read through th
 other port of ``erd_check_eval`` keeps the default delays. The two sides add up to the period, and
 each has half of the slack of the path as synthesized.
 
-.. list-table:: Split of ``expo_eval_flags_l3``, commit a518104
+.. list-table:: Split of ``expo_eval_flags_l3``, commit a518104 (A, L and S unchanged on 3dd45c1)
    :header-rows: 1
    :widths: 60 20
 
@@ -728,8 +730,20 @@ at the commit it names, with ``NUM_CORES`` at four on cores 2 to 7, beside test 
 ``make synth``. ``erd_position_check`` was laid out on commit 4f9015b, with the position range logic
 and the budget of commit 9426eab. The budget of commit a518104 differs from it by at most 8.4 ps on
 any port, less than the 255.9 ps of setup slack that the run left. The other rows of these commits
-use the budgets of commits a518104 (``erd_exposure``) and bbfdc6b (``erd_order_table``), which are
-those of the current ``syn/budget``.
+use the budgets of commits a518104 (``erd_exposure``) and bbfdc6b (``erd_order_table``).
+
+The exposure budgets in ``syn/budget`` are now those of commit 3dd45c1, which gives every sum of
+the order's image in ``erd_position_check`` its own copy of two round flags (see Run after the
+position range logic). No exposure top has been laid out with them. Against the budgets that the
+layouts above used, they take at most this much more time from a top on any port:
+
+* ``erd_position_check``: 11.4 ps (``report_first``), and the copies of the round flags are new
+  ports that its layout has not had.
+* ``erd_exposure_update``: 7.8 ps (``report_first``).
+* ``erd_exposure_figures``: 74.7 ps (``position_before``).
+* ``erd_bucket_update``: 16.5 ps (``level``).
+
+Each is less than the setup slack that the top's layout left.
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
