@@ -11,6 +11,9 @@ This document is the reference for verification. Every number and rule that a te
 given here once. Where it and the RTL disagree, this document decides which one is fixed.
 
 The sizes below are those of the full build. Two smaller builds exist and differ only in table depths.
+A fourth size (``ERD_SIZE_FORMAL``, two instruments, accounts and sets) is used only by the unit
+proofs of the open-order table, the exposure unit and the register block (doc/formal.rst), and the
+gate is never built at it.
 
 .. list-table:: Build sizes
    :header-rows: 1
@@ -137,10 +140,10 @@ return to zero. Table contents are not reset in the arrays, but the init sequenc
 
 After reset the init sequencer writes the empty row (all zero) to every row of every table, one row
 per cycle, for as many cycles as the deepest table has rows (32,768 at full size, 256 in the test
-build). The AXI4-Lite port is open during init, but every table command and every COMMIT is refused
-with SLVERR until STATUS.init_done is set. The three input streams open in the cycle after init
-ends. That cycle is a phase-0 cycle, and from then on the phase is the cycle count since that cycle
-modulo 4.
+build). The AXI4-Lite port is open during init, but every table command and every COMMIT with bit 0
+set is refused with SLVERR until STATUS.init_done is set. The three input streams open in the cycle
+after init ends. That cycle is a phase-0 cycle, and from then on the phase is the cycle count since
+that cycle modulo 4.
 
 Windows and pacing
 ------------------
@@ -1030,9 +1033,10 @@ Configuration changes while trading are staged and committed together at an epoc
   written 0 before the READ command and no report that changes the row arrives from the cycle in
   which the READ command is accepted to the WRITE's write response (the report stream held for that
   time, for example). An open-order entry must also be outside every killed scope.
-- Every table command and COMMIT is refused with SLVERR until init is done. A refused command sets
-  TABLE_STATUS.error. A command value other than 1 to 3, a table id above 5 and a row or set at or
-  above the table's depth are refused too.
+- Every table command and every COMMIT with bit 0 set is refused with SLVERR until init is done. A
+  COMMIT with bit 0 clear does nothing and answers OKAY, during init too. A refused command sets
+  TABLE_STATUS.error, and a refused COMMIT leaves it as it is. A command value other than 1 to 3, a
+  table id above 5 and a row or set at or above the table's depth are refused too.
 
 Table rows
 ----------
