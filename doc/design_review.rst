@@ -140,8 +140,8 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - high
      - A reject of a cancel clears cancel requested and, while any kill is set, starts another lap.
      - order protocol model (make model, and make model-variants, whose run
-       protocol_cancel_rule_before must find the fault); unit test order_table (rewalk); top test
-       kill
+       protocol_cancel_rule_before must find the fault); unit test order_table (a cancel reject
+       clears both cancel flags and raises the rewalk flag to the walker)
    * - SR4
      - The short-sell restriction was a static check, but whether a sell is short depends on the
        position, including earlier orders still in the loop.
@@ -154,8 +154,8 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - A direct table write just after reset was accepted while the init sequencer was still clearing
        the tables, then erased.
      - medium
-     - Every table command and COMMIT is refused with SLVERR until init is done, and STATUS shows init
-       done.
+     - Every table command and every COMMIT with bit 0 set is refused with SLVERR until init is
+       done, and STATUS shows init done.
      - top test reset_traffic (table command during init answers SLVERR)
    * - RL1
      - Open-order set S full with K1 to K4, then a cancel ack for K1 and a new order K5 of set S in one
@@ -208,7 +208,10 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - Carry-save folding is done in L2, with one compare per check in L3. Accept and reject images
        are registered with the decision and selected where they are used (bypass, history push, write
        data), and the reason is encoded a cycle later.
-     - make synth at full size (worst loop path in the timing notes); no simulation test
+     - make synth at full size. Its last run (commit b6be521) misses the clock by 4,273.1 ps in the
+       position range sums of erd_position_check, a slew fault that README.md lists under Known
+       issues. The same module laid out alone at 4,096 entries meets (make pnr
+       TOP=erd_position_check, commit 4f9015b)
    * - RL5
      - K live 1,000 at 100, a replace to 1,200 accepted (1,200 and 120,000 reserved), then a full fill of
        the live 1,000. The plan subtracted 1,000 and N and closed K, leaving 200 and 20,000 reserved
