@@ -64,9 +64,12 @@ Tests
        points, disabled gate and kills
    * - kill
      - Kill bits from AXI4-Lite at every level and from the pin with orders around the kill edge,
-       cancels and replaces of a killed account, an exchange reject of a gate cancel, a second kill
-       during a walk, then a clear and trading again. The cancels, the reject and the cancel acks
-       sent for the killed account's orders name the wrong sessions (README.md, Known issues)
+       cancels and a replace of a killed account, which the kill rejects, a second kill during a
+       walk, then a clear and trading again. The client cancels, the exchange reject of a gate cancel
+       and the cancel acks that follow the first account kill take their session and instrument from
+       the client order id, which names another session and instrument than the order was placed
+       with. The reject and the cancel acks are therefore unknown reports, and this test does not
+       rearm the walker with a cancel reject or release the killed account's orders
    * - reports
      - Every report type against every request, a fill or cancel ack beside a replace or cancel of
        the same order in both orders, exchange rejects of replaces and cancels, a cancel ack and a
@@ -116,9 +119,11 @@ Tests
    * - random_full
      - Long random run with every traffic type, commits and kills on fixed seeds
    * - same_round_<report>
-     - One test per report and the request it answers (ack of a new, replace or cancel, partial and
-       full fill of a live order and under a pending replace, cancel ack, reject of a new, replace or
-       cancel, unsolicited cancel). The report meets, on one open order, position and account, a new
+     - One test per report and the request it answers: same_round_ack_new, same_round_ack_replace,
+       same_round_ack_cancel, same_round_partial_fill and same_round_full_fill (a live order),
+       same_round_partial_fill_replace and same_round_full_fill_replace (under a pending replace),
+       same_round_cancel_ack, same_round_reject_new, same_round_reject_replace,
+       same_round_reject_cancel and same_round_unsolicited. The report meets, on one open order, position and account, a new
        order with another key, a new order with the same key, a replace and a cancel. Each pair is
        run with the report first, the order first, both in one cycle, and either one in the window
        before, on limits that the report moves. The rows of the case are read back after it.
@@ -147,13 +152,17 @@ Tests
      - Fills of an order with a replace pending, up and down, then the exchange's ack or reject,
        with orders at the limits in the same and the next windows
    * - pipeline_*
-     - The ten traces that the variants of the table pipeline model (make model-variants) found
-       against faulty loops, each on one account with a long limit of 3 and a credit limit of 4:
-       duplicates one and two idle windows after the first order, a fill four windows after a busy
-       window, a fill and a new order of one key in one cycle, ways freed by a fill or a cancel
-       ack, an order rejected beside a full fill, replaces after fills against the long limit and
-       over the credit limit, and a fill after a replace in one round. Each checks its final state
-       against the serial result.
+     - The nine traces that the variants of the table pipeline model (make model-variants) found
+       against faulty loops, one test each and two for the way freed in a round, each on one
+       account with a long limit of 3 and a credit limit of 4: duplicates one and two idle windows
+       after the first order (pipeline_duplicate_after_one_idle, pipeline_duplicate_after_two_idle),
+       a fill four windows after a busy window (pipeline_history_depth), a fill and a new order of
+       one key in one cycle (pipeline_fill_and_new_one_key), ways freed by a fill or, in a full set,
+       by a cancel ack (pipeline_fill_frees_way, pipeline_cancel_frees_way), an order rejected beside
+       a full fill (pipeline_full_fill_rejected_new), replaces after fills against the long limit
+       and over the credit limit (pipeline_fill_replace_long_limit, pipeline_replace_over_credit),
+       and a fill after a replace in one round (pipeline_replace_then_fill). Each checks its final
+       state against the serial result.
    * - max_age_readback
      - REF_MAX_AGE written and read back with walking ones and zeros, random values and strobes, the
        high word alone and across a COMMIT
@@ -413,6 +422,54 @@ Tests
        STATUS.walking must read 0 by tq + 4V + 20, where tq is the last cycle of the last window
        that held a report
 
+Unit testbenches
+----------------
+
+``make unit-test`` builds five testbenches of their own on the test build and runs each once with
+seed 1. Each counts its checks and passes only with none failed. Expected values come from a
+reference model inside the testbench or from the language's own arithmetic, never from the unit.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Name
+     - Top
+     - Stimulus and checks
+   * - wrappers
+     - ``erd_wrappers_tb``
+     - The reset synchronizer, whose output must rise two edges after its input, the two-flop
+       synchronizer, the FIFO wrapper against a queue under random pushes and pops with a reset in
+       the middle, and the RAM wrapper in eleven shapes of macros and copy groups, with reads and
+       writes at every tile row boundary
+   * - booth
+     - ``erd_booth_mul_tb``
+     - The pipelined radix-4 Booth multipliers in twelve widths, signednesses and stage counts (two of
+       them exhaustive at 8 x 8 bits), the product chains that issue two dependent products per
+       window, the Dadda trees, Booth rows merged with accumulator rows, the prefix adders and the
+       recoders, all against the language multiply and add, with a reset that drops the products in
+       flight
+   * - order_table
+     - ``erd_order_table_tb``
+     - ``erd_order_table`` alone, with a driver that plays the ingress lanes and the decision of the
+       check evaluator. Directed cases, the report and order of one key in one window in every
+       arrangement, 3,000 random windows with an account killed and cleared, and a read of every
+       way. Flags, reservations, visit results, rewalks, overfills and read rows are checked against
+       the testbench's own model of the entries
+   * - exposure
+     - ``erd_exposure_tb``
+     - ``erd_exposure`` alone, with the reservations that a model of the open-order table hands it.
+       Directed scenarios (position and credit limits, short-sell restriction, buckets with killed,
+       framing and disabled orders and time steps back), sweeps of the state rows, random windows and
+       random traffic cut by a reset, checked window by window against the testbench's model
+   * - model
+     - ``erd_model_selftest``
+     - The transaction-level reference model alone, on directed scenarios whose verdicts, audit
+       records and rows are worked out by hand from the specification
+
+The formal proofs of ``make formal`` and their concurrent copies in the bound checkers are described
+in doc/formal.rst.
+
 Requirements and coverage
 -------------------------
 
@@ -431,8 +488,8 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - Cover points
    * - S1
      - Reset: every ready low and every valid low in reset and for two cycles after, everything in
-       flight ends, init clears the tables, table commands and COMMIT refused until init is done,
-       streams open in the cycle after init
+       flight ends, init clears the tables, table commands and COMMIT with bit 0 set refused until
+       init is done, streams open in the cycle after init
      - reset_traffic, reset_mid_access, reset_stalled_walk, smoke
      - cover_reset_mid_traffic, cover_reset_mid_egress_record, cover_register_first_cycle,
        cover_order_first_open_cycle, cover_report_first_open_cycle
@@ -654,7 +711,7 @@ plan, and ``make coverage`` neither counts nor requires it.
    * - cover_verdict_audit_stalled
      - a verdict is given while the audit stream has a beat and no ready
    * - cover_verdict_at_commit
-     - a verdict is given in the cycle a commit takes effect
+     - a verdict is given in the phase-3 cycle at whose end a commit takes effect
    * - cover_verdict_during_walk
      - a verdict is given while a walk runs
    * - cover_order_report_same_cycle
@@ -690,9 +747,10 @@ plan, and ``make coverage`` neither counts nor requires it.
    * - cover_reference_ignored
      - a reference beat with a wrong kind or an instrument out of range arrives
    * - cover_report_then_order_one_account
-     - a report and an order of one account share a window, report in sub-slot A
+     - a report and an order of one account share a window, and the report applies first (it arrived
+       in the same cycle as the order or earlier)
    * - cover_order_then_report_one_account
-     - the same with the order in sub-slot A
+     - the same with the order applied first
    * - cover_orders_adjacent_one_account
      - orders of one account arrive in adjacent windows
    * - cover_orders_adjacent_one_position
@@ -701,9 +759,9 @@ plan, and ``make coverage`` neither counts nor requires it.
      - three orders on one position decide in three windows in a row, the first accepted and the
        second rejected
    * - cover_fill_then_replace
-     - a fill and a replace of one order share a window, fill in sub-slot A
+     - a fill and a replace of one order share a window, and the fill applies first
    * - cover_replace_then_fill
-     - the same with the replace in sub-slot A
+     - the same with the replace applied first
    * - cover_ack_new, cover_ack_replace, cover_ack_cancel
      - an exchange ack applies to an entry, answering that request
    * - cover_partial_fill, cover_full_fill
@@ -718,8 +776,11 @@ plan, and ``make coverage`` neither counts nor requires it.
      - a fill above the live leaves applies
    * - cover_kill_pin
      - ``kill_pin`` rises
-   * - cover_kill_write_global, cover_kill_write_session, cover_kill_write_account
-     - a register write sets a kill bit at that level
+   * - cover_kill_write_global, cover_kill_write_account
+     - a register write of 1 to the global kill bit, or to the kill bit of an account below the
+       account count
+   * - cover_kill_write_session
+     - a KILL_SESSION write sets a session bit that was clear
    * - cover_order_killed_at_edge
      - an order arrives in the last cycle before a kill bit covering it is set, and is killed
    * - cover_order_before_kill
@@ -896,7 +957,8 @@ The per-unit figures below come from an earlier run of 144 runs, which left 1 li
 uncovered. The run of commit bda60fe left the same line and branches uncovered and four more
 branches, the bare returns of the range functions in ``erd_position_check.sv`` (lines 112, 113, 122
 and 123), which the tool does not count (see below). Every unit not at 100% is listed with what its
-uncovered code needs.
+uncovered code needs. The line numbers here and in the paragraph after the table are those of commit
+bda60fe, and later changes to these files can move them.
 
 .. list-table:: Units below 100%
    :header-rows: 1
