@@ -687,10 +687,10 @@ Cover points
 
 Most cover points read the gate's ports and the lane records of ``erd_gate``. Lane covers sample at
 phase 0, when the lanes of the window are settled, so they count windows and not cycles. A few points
-need a signal that no gate net carries, and the bind takes it from inside the unit: the skid buffer
-free count (``u_ingress``), the audit drop (``u_audit``), the session bucket level and the refill
-inputs (``u_rate_kill.u_token_buckets``) and the account bucket level (``u_exposure``). A rename
-there breaks the coverage build, which is intended.
+need a signal that no gate net carries, and the bind takes it from inside the unit: the window phase
+and the skid buffer free count (``u_ingress``), the audit drop (``u_audit``), the session bucket
+level and the refill inputs (``u_rate_kill.u_token_buckets``) and the account bucket level and the
+round's bucket flags (``u_exposure``). A rename there breaks the coverage build, which is intended.
 
 The walker checker ``erd_kill_walker_formal_chk`` holds one more ``cover property``,
 ``walk_checked_c``, which counts the walks that its bound applies to. It is not a point of this
