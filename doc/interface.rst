@@ -812,8 +812,9 @@ falls after its handshake until the read data has been taken. ``rresp`` is alway
    * - 0x004
      - CONTROL
      - RW
-     - bit 0 enable (0 after reset; while 0 every order is rejected with GATE_DISABLED); a write
-       accepted in cycle tw applies to orders with t0 >= tw + 1
+     - bit 0 enable (0 after reset). While it is 0, every order is rejected with GATE_DISABLED or,
+       with a framing error or bad field, with FRAMING or BAD_FIELD. A write accepted in cycle tw
+       applies to orders with t0 >= tw + 1
    * - 0x008
      - STATUS
      - RO
