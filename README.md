@@ -101,9 +101,12 @@ simulation models compile at -O1, except for the files that hold testbench corou
 at -O0 (dv/sim_objects.mk). The top-level runs start with the longest cycle bound first.
 
 A run of .ci/run from a clean clone of commit bda60fe with an empty HOME, on the eight cores of an
-otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passed. On two cores of
-a loaded machine, commit 4f9015b took 7,105 s, inside the 7,200 s CI limit by little (see Known
-issues).
+otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passed. On two cores
+(taskset -c 0,1, nproc 2), from a clean clone of commit 0007b71 with an empty HOME, .ci/run passed
+every target in 5,584 s (1:33:04) with 10,980 s of CPU (/usr/bin/time), under the 6,000 s that we
+allow it there. The other six cores ran two layouts, make synth and test builds throughout, so the
+figure is high by an unmeasured amount. The commits after 0007b71 up to the one that added this
+figure changed documents and how one test (walker_stall) computes the end of its lap.
 
 make mutants is kept short because each row builds on one compile job with ccache (installed by
 .ci/run) serving what a one-line fault leaves unchanged, the testbench coroutines compile without
@@ -135,7 +138,7 @@ layout tops, their sizes and the port budgets are described in [doc/timing.rst](
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 683,359 cells, 77,089 flops and 739 macros, not met (commit b6be521) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the .ci/run rehearsal of commit bda60fe these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
+| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the two-core .ci/run of commit 0007b71 these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), the combinational ones on their port budgets, and erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad) on the default 706 ps input delay of expo_eval_flags_l3, which it now takes from the exposure budget and has not been laid out with. erd_order_reduce and erd_ref_price were stopped before the end in earlier runs, and fourteen tops have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
@@ -210,17 +213,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   there whatever its watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use,
   and its traffic (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill
   2,048 at that size. This comes from reading the tests and has not been run.
-- .ci/run does not yet fit the 6,000 s that we allow it on two cores. A run of commit 4f9015b from
-  a clean clone with an empty HOME, on two cores (taskset -c 0,1, nproc 2) with nothing else on
-  them, passed every target in 7,105 s and 13,688 s of CPU (/usr/bin/time): the top-level build
-  took about 21 minutes, the list of runs about 55 minutes and make mutants 2,746 s with two rows
-  at a time (4,672 s of CPU in the rows). The other six cores ran two layouts and other test builds
-  throughout, so the figure is high by an unmeasured amount. The simulation models now compile at -O1 and
-  the longest runs start first (below), and a two-core run of commit 0007b71, which has them, was
-  started but had not finished when this was written: its first phase (lint, elaboration, header,
-  unit tests, formal, and the top-level build and 189 runs, all passing) took 54 minutes, against
-  about 76 minutes for commit 4f9015b, and make mutants had not finished. An earlier run of commit e21a7b6 on two cores
-  took 9,287 s. The largest costs are the
+- On two cores .ci/run leaves only 416 s of the 6,000 s that we allow it (5,584 s for commit
+  0007b71 above, measured beside other work on the other cores). Commit 4f9015b, before the
+  simulation models moved to -O1 and the runs to longest first, took 7,105 s and 13,688 s of CPU on
+  the same setup: the top-level build took about 21 minutes, the list of runs about 55 minutes and
+  make mutants 2,746 s with two rows at a time. For commit 0007b71 the first phase (lint,
+  elaboration, header, unit tests, formal, and the top-level build and 189 runs) took 54 minutes
+  and make mutants 2,389 s (4,212 s of CPU in the rows). The largest costs are the
   top-level testbench build (about 1,000 s of CPU with an empty cache), the list of runs, and one
   Verilator conversion and link of the whole testbench per top-level mutant row. The
   open-order unit testbench is verilated without the life, DFG and localize passes
