@@ -66,10 +66,11 @@ Tests
      - Kill bits from AXI4-Lite at every level and from the pin with orders around the kill edge,
        cancels and a replace of a killed account, which the kill rejects, a second kill during a
        walk, then a clear and trading again. The client cancels, the exchange reject of a gate cancel
-       and the cancel acks that follow the first account kill take their session and instrument from
-       the client order id, which names another session and instrument than the order was placed
-       with. The reject and the cancel acks are therefore unknown reports, and this test does not
-       rearm the walker with a cancel reject or release the killed account's orders
+       and the cancel acks sent around the kill of account 5 derive their session and instrument
+       from the client order id by another rule than the orders they name were placed with, so
+       each of them names a key that no open order has. The reject and the cancel acks are
+       therefore unknown reports, and this test neither rearms the walker through a cancel reject
+       nor releases the killed account's orders
    * - reports
      - Every report type against every request, a fill or cancel ack beside a replace or cancel of
        the same order in both orders, exchange rejects of replaces and cancels, a cancel ack and a
@@ -123,10 +124,11 @@ Tests
        same_round_ack_cancel, same_round_partial_fill and same_round_full_fill (a live order),
        same_round_partial_fill_replace and same_round_full_fill_replace (under a pending replace),
        same_round_cancel_ack, same_round_reject_new, same_round_reject_replace,
-       same_round_reject_cancel and same_round_unsolicited. The report meets, on one open order, position and account, a new
-       order with another key, a new order with the same key, a replace and a cancel. Each pair is
-       run with the report first, the order first, both in one cycle, and either one in the window
-       before, on limits that the report moves. The rows of the case are read back after it.
+       same_round_reject_cancel and same_round_unsolicited. The report meets, on one open order,
+       position and account, a new order with another key, a new order with the same key, a
+       replace and a cancel. Each pair is run with the report first, the order first, both in one
+       cycle, and either one in the window before, on limits that the report moves. The rows of the
+       case are read back after it.
    * - back_to_back
      - Four orders on one position in consecutive windows with the second rejected for the position
        or credit limit, its collar, as a duplicate, or as a replace, and with a report in every window
