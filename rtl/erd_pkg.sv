@@ -471,7 +471,7 @@ package erd_pkg;
   localparam int unsigned TABLE_DATA_WORDS = 20;
   localparam logic [REG_ADDR_WIDTH-1:0] REG_SESSION_CONFIG = 12'h100;  // 32 sessions x 16 bytes
   localparam logic [REG_ADDR_WIDTH-1:0] REG_REASON_COUNT = 12'h400;  // 64 counters
-  localparam logic [REG_ADDR_WIDTH-1:0] REG_REPORT_COUNT = 12'h500;  // 8 counters
+  localparam logic [REG_ADDR_WIDTH-1:0] REG_REPORT_COUNT = 12'h500;  // 6 counters in 8 words
   localparam logic [REG_ADDR_WIDTH-1:0] REG_UNKNOWN_REPORTS = 12'h520;
   localparam logic [REG_ADDR_WIDTH-1:0] REG_OVERFILLS = 12'h524;
   localparam logic [REG_ADDR_WIDTH-1:0] REG_AUDIT_DROPS = 12'h528;
