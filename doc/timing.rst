@@ -723,7 +723,7 @@ work tree at that commit, one after the other, with ``NUM_CORES`` at two on core
 other builds. Their RTL is that of commit e21a7b6. A figure marked with a step comes from that
 step, because the run stopped before the final report.
 
-The runs of commits 4f9015b, cb82e99 and 7b27d43 were made in two queues, each in a clone of main
+The runs of commits 4f9015b, cb82e99, 7b27d43 and 0007b71 were made in two queues, each in a clone of main
 at the commit it names, with ``NUM_CORES`` at four on cores 2 to 7, beside test builds and
 ``make synth``. ``erd_position_check`` was laid out on commit 4f9015b, with the position range logic
 and the budget of commit 9426eab. The budget of commit a518104 differs from it by at most 8.4 ps on
@@ -987,6 +987,20 @@ those of the current ``syn/budget``.
      - 0
      - 0:24:37
      - 2.3 GB
+   * - ``erd_order_images``
+     - 0007b71
+     - all steps
+     - 25,587
+     - 0
+     - 0
+     - 7.7%
+     - -55.5
+     - -110.9
+     - 75.7
+     - 0
+     - 0
+     - 1:09:23
+     - 8.6 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1086,6 +1100,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:26:26
      - 2.42 GB
+   * - ``erd_order_images``
+     - 0007b71
+     - 4
+     - 1:10:37
+     - 9.03 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
@@ -1127,6 +1146,13 @@ own delay in that netlist. The quick synthesis keeps the combinational tops as m
 them with ABC alone, so it is slower here than ``make synth``, which met setup at full size
 (+248.2 ps at ``u_report_proc.release_l2[58]``). We did not time the budgets against a netlist of
 ``make synth`` or of the synthesis of ``make pnr``.
+
+``erd_order_images`` (commit 0007b71, budget of commit bbfdc6b) is routed with every net and no
+router DRC violation, but misses setup at WC by 55.5 ps at two endpoints, so it is not met. Both
+paths start at ``visit_order_accept``, whose budget makes it arrive at 1,321.9 ps, and end at
+``report_bypass[20]``, which must be ready at 2,298.8 ps. The routed path takes 1,032 ps through
+about 17 cells and the port buffers. Its peak of 9.0 GB came from detailed routing of a die sized
+at 6% for 6,784 port bits.
 
 Since commit 97e5de6 the order table decodes the lane terms of the round from the W+3 records and
 registers them at the end of W+3 (``round_q``): which event goes first, whether the two lanes share
