@@ -729,7 +729,9 @@ at the commit it names, with ``NUM_CORES`` at four on cores 2 to 7, beside test 
 and the budget of commit 9426eab. The budget of commit a518104 differs from it by at most 8.4 ps on
 any port, less than the 255.9 ps of setup slack that the run left. The other rows of these commits
 use the budgets of commits a518104 (``erd_exposure``) and bbfdc6b (``erd_order_table``), which are
-those of the current ``syn/budget``.
+those of the current ``syn/budget``. The runs of commit 3c19b45 were made the same way in two queues with
+``NUM_CORES`` at four and at two, on all eight cores, beside test builds and the synthesis of
+``make gls``.
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
@@ -1001,6 +1003,20 @@ those of the current ``syn/budget``.
      - 0
      - 1:09:23
      - 8.6 GB
+   * - ``erd_order_reduce``
+     - 3c19b45
+     - all steps
+     - 17,377
+     - 0
+     - 0
+     - 15.7%
+     - 0.4
+     - 0.0
+     - 76.9
+     - 0
+     - 0
+     - 1:36:05
+     - 4.3 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1105,6 +1121,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 1:10:37
      - 9.03 GB
+   * - ``erd_order_reduce``
+     - 3c19b45
+     - 4
+     - 1:37:19
+     - 4.54 GB
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
