@@ -169,6 +169,40 @@ module erd_order_images
     end
   end
 
+  // ACCEPT CANDIDATES
+  // The round's decisions reach this module late, so the report's accept image and its bypass bits
+  // are built for every decision in parallel and the decisions select among them last.
+  localparam int CANDIDATES = 4;
+  localparam int UNDECIDED = 0;  // no decision moves the image
+  localparam int INSERTED = 1;  // the new order's entry under the report
+  localparam int SECOND = 2;  // the visit's second way
+  localparam int ORDER_IMAGE = 3;  // the order's image under a visit or access
+
+  order_entry_t [CANDIDATES-1:0] accept_candidate;
+  logic take_inserted;
+  logic take_second;
+  logic take_order_image;
+
+  always_comb begin
+    accept_candidate[UNDECIDED] = '0;
+    if (report_event) begin
+      accept_candidate[UNDECIDED] = reported(report_entry, report_flags[ACCEPT], replace_accept);
+    end else if (visit_event) begin
+      accept_candidate[UNDECIDED] = marked(report_entry);
+    end else if (access_event) begin
+      accept_candidate[UNDECIDED] = access_write ? write_row : report_entry;
+    end
+    accept_candidate[INSERTED] = reported(inserted, report_flags[ACCEPT], replace_accept);
+    accept_candidate[SECOND] = marked(report_second_entry);
+    accept_candidate[ORDER_IMAGE] = visit_event ? marked(order_image_for_report) :
+        order_image_for_report;
+  end
+
+  assign take_inserted = report_event && insert_accept;
+  assign take_second = visit_event && visit_second_accept;
+  assign take_order_image = (visit_event && !visit_second_accept && visit_order_accept)
+      || (access_event && !access_write && access_order_accept);
+
   always_comb begin
     report_image_entry = '0;
     report_image_way = '0;
@@ -176,31 +210,29 @@ module erd_order_images
     report_image_covers = '0;
     if (report_event) begin
       report_image_entry[REJECT] = reported(report_entry, report_flags[REJECT], 1'b0);
-      report_image_entry[ACCEPT] =
-          reported(insert_accept ? inserted : report_entry, report_flags[ACCEPT], replace_accept);
-      report_image_way[REJECT] = report_way;
-      report_image_way[ACCEPT] = insert_accept ? order_target : report_way;
+      report_image_way[REJECT]   = report_way;
+      report_image_way[ACCEPT]   = insert_accept ? order_target : report_way;
       for (int outcome = 0; outcome < OUTCOMES; outcome++) begin
         report_image_writes[outcome] = report_flags[outcome].hit;
         report_image_covers[outcome] = report_flags[outcome].hit;
       end
     end else if (visit_event) begin
       report_image_entry[REJECT] = marked(report_entry);
-      report_image_entry[ACCEPT] = marked(visit_second_accept ? report_second_entry :
-                                          visit_order_accept ? order_image_for_report :
-                                          report_entry);
       report_image_way[REJECT] = report_way;
       report_image_way[ACCEPT] = visit_way_accept;
       report_image_writes = {visit_mark_accept, visit_mark_reject};
       report_image_covers = {visit_mark_accept, visit_mark_reject};
     end else if (access_event) begin
       report_image_entry[REJECT] = access_write ? write_row : report_entry;
-      report_image_entry[ACCEPT] = access_write ? write_row
-                                 : access_order_accept ? order_image_for_report : report_entry;
       report_image_way = {2{report_lane.access.way}};
       report_image_writes = {2{access_write}};
       report_image_covers = '1;
     end
+
+    if (take_order_image) report_image_entry[ACCEPT] = accept_candidate[ORDER_IMAGE];
+    else if (take_second) report_image_entry[ACCEPT] = accept_candidate[SECOND];
+    else if (take_inserted) report_image_entry[ACCEPT] = accept_candidate[INSERTED];
+    else report_image_entry[ACCEPT] = accept_candidate[UNDECIDED];
   end
 
   // BYPASS BITS
@@ -228,14 +260,21 @@ module erd_order_images
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  logic [OUTCOMES-1:0] report_killed;
+  logic [CANDIDATES-1:0] accept_killed;
   logic order_accept_killed;
   logic order_reject_killed;
+  logic report_reject_killed;
+  image_bits_t [CANDIDATES-1:0][LANES-1:0] accept_bits;
 
-  assign order_accept_killed   = killed(order_accept_entry);
-  assign order_reject_killed   = killed(order_reject_entry);
-  assign report_killed[REJECT] = killed(report_image_entry[REJECT]);
-  assign report_killed[ACCEPT] = killed(report_image_entry[ACCEPT]);
+  assign order_accept_killed  = killed(order_accept_entry);
+  assign order_reject_killed  = killed(order_reject_entry);
+  assign report_reject_killed = killed(report_image_entry[REJECT]);
+
+  always_comb begin
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      accept_killed[candidate] = killed(accept_candidate[candidate]);
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -255,16 +294,30 @@ module erd_order_images
         order_set == next_set[lane],
         order_reject_killed
       );
-      for (int outcome = 0; outcome < OUTCOMES; outcome++) begin
-        report_bypass[outcome][lane] = covering(
-          report_image_entry[outcome],
-          report_image_covers[outcome],
-          report_image_way[outcome],
+      report_bypass[REJECT][lane] = covering(
+        report_image_entry[REJECT],
+        report_image_covers[REJECT],
+        report_image_way[REJECT],
+        next_lane[lane],
+        report_set == next_set[lane],
+        report_reject_killed
+      );
+
+      for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+        accept_bits[candidate][lane] = covering(
+          accept_candidate[candidate],
+          report_image_covers[ACCEPT],
+          report_image_way[ACCEPT],
           next_lane[lane],
           report_set == next_set[lane],
-          report_killed[outcome]
+          accept_killed[candidate]
         );
       end
+
+      if (take_order_image) report_bypass[ACCEPT][lane] = accept_bits[ORDER_IMAGE][lane];
+      else if (take_second) report_bypass[ACCEPT][lane] = accept_bits[SECOND][lane];
+      else if (take_inserted) report_bypass[ACCEPT][lane] = accept_bits[INSERTED][lane];
+      else report_bypass[ACCEPT][lane] = accept_bits[UNDECIDED][lane];
     end
   end
 
