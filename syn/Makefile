@@ -84,6 +84,12 @@ unit-timing-%:
 	  LIBERTY_FILES="$(UNIT_LIBS) $(MACRO_LIBS)" \
 	  sta -no_init -no_splash -exit $(CURDIR)/report_timing.tcl | tee $(UNIT_HOME)/$*/timing.rpt
 
+# One combinational top mapped as in unit-timing and timed with the layout's constraints, which read
+# its port budget from budget/.
+budget-timing-%:
+	SDC_FILE=$(CURDIR)/constraint.sdc ERD_PORT_BUDGET=$(CURDIR)/budget/$*.sdc \
+	  $(MAKE) --no-print-directory unit-timing-$*
+
 # PORT BUDGETS
 # A combinational layout top has no flops, so its port delays are taken from the flops that drive
 # and sample it in its unit. The unit is mapped as in unit-timing with those tops kept as modules,
