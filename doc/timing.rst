@@ -371,7 +371,7 @@ script checks the last two:
      - Unit inputs launched at
      - Found
    * - ``make -C syn port-budget-erd_order_table UNIT_SIZE=PNR``
-     - bbfdc6b
+     - 915bd8f
      - 135.8 ps
      - One chain. Nine decision outputs of ``erd_order_apply`` (the accepts, the visit marks and
        ``report_hit_reject``) feed eight inputs of ``erd_order_images``. The two instances of
@@ -383,18 +383,22 @@ script checks the last two:
        ``erd_check_eval``, so it is split at 1,325.1 ps.
 
 The scripts do not report the unit's own slack. A separate OpenSTA query on each budget netlist,
-with the same clock and unit port delays (242.9 ps on ``expo_eval_flags_l3`` for the exposure
-run), gives a worst slack of +286.1 ps in ``erd_order_table`` (no failing endpoint of 23,816) and
-+361.8 ps in ``erd_exposure``, at ``report_open_low_q``. The worst path of ``erd_order_table`` runs
-from ``ingress_all_report_w3[123]`` through the history merge of round W+3 and
-``g_reduce[1].u_reduce`` to ``early_second_entry_q``. The paths through ``u_apply/insert_accept``
-have +449.5 ps. Before the round terms were registered (see Unit layouts), the same query gave
--94.0 ps in ``erd_order_table`` on commit e21a7b6, and again on 4f9015b, where it failed at 258
+with the same clock and unit port delays (242.9 ps on ``expo_eval_flags_l3`` for the exposure run),
+gives a worst slack of +288.5 ps in ``erd_order_table`` (no failing endpoint of 23,816) and +361.8
+ps in ``erd_exposure``, at ``report_open_low_q``. The worst path of ``erd_order_table`` runs from
+``ingress_all_report_w4[203]`` through the reservation compare of ``u_apply`` to
+``otable_expo_order_reservation_l2``. The paths through ``u_apply/insert_accept`` have +451.8 ps. On
+commit bbfdc6b, before the accept images were split by decision (see Unit layouts), the same query
+gave +286.1 ps, from ``ingress_all_report_w3[123]`` through the history merge of round W+3 and
+``g_reduce[1].u_reduce`` to ``early_second_entry_q``, and +449.5 ps through
+``u_apply/insert_accept``. Before the round terms were registered (see Unit layouts), the same query
+gave -94.0 ps in ``erd_order_table`` on commit e21a7b6, and again on 4f9015b, where it failed at 258
 endpoints. The run of ``erd_exposure`` on commit 9426eab, before the position range logic, gave
 +354.1 ps.
 
 Beside other builds, the order table run on bbfdc6b took 18:54 for both steps at a peak of 0.79 GB
-(``/usr/bin/time``), while other builds held most of the machine's memory. On commit a518104 the
+(``/usr/bin/time``), while other builds held most of the machine's memory. The run on 915bd8f took
+9:08 at a peak of 0.80 GB, beside two layouts and several test builds. On commit a518104 the
 netlist step took 3:26 for ``erd_exposure``, and the timing step took 1:32, including the
 ``unit-timing`` run of ``erd_check_eval``. Their memory was not measured.
 
@@ -403,7 +407,7 @@ With the budgets, the worst paths of the two failed layouts get more room than t
 (51.8 ps), and ``erd_position_check`` has 2,126.6 ps from ``report_first`` (181.2 ps) to
 ``long_over`` (45.2 ps), against 2,130.3 ps in the budget of commit 9426eab with which it was laid
 out before. The chained outputs of ``erd_order_apply`` get less. ``insert_accept`` must be ready
-480.9 ps after the edge (output delay 1,872.1 ps).
+465.8 ps after the edge (output delay 1,887.2 ps).
 
 Paths between layout tops
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -484,16 +488,16 @@ for it.
      - output delays of 49.9 ps (``account_image``) and 92.9 ps (``account_image_writes``)
      - 706 ps input delay
    * - ``erd_order_apply`` into the ``_l1`` decision inputs of ``erd_report_proc``
-     - output delays of 133.5 ps (``report_hit_accept``) and 120.6 ps (``cancel_accept``). The
+     - output delays of 132.5 ps (``report_hit_accept``) and 120.6 ps (``cancel_accept``). The
        outputs chained to ``erd_order_images`` (``report_hit_reject``, ``insert_accept`` and
        ``replace_accept``) take the worse of both loads.
      - 706 ps input delay
    * - ``lookup_hit`` and ``lookup_row`` of ``erd_fwd_history`` (in ``erd_table_banks``) through
        the row merge into ``rows`` of ``erd_order_reduce``
-     - 986.9 ps input delay on ``rows``
+     - 1,021.7 ps input delay on ``rows``
      - 706 ps on ``lookup_index`` and on both outputs
 
-The figures of ``erd_order_table`` are from its run on commit bbfdc6b. The outputs of
+The figures of ``erd_order_table`` are from its run on commit 915bd8f. The outputs of
 ``erd_position_table``, ``erd_account_state`` and ``erd_report_proc`` that feed kept tops are
 register outputs, so the only term their layouts add is the route from the flop to the port. The
 budgets take it as the unit launch time (see Known issues in ``README.md``).
@@ -650,7 +654,7 @@ flow's count is below about 55,000 cells. Every unit except ``erd_exposure`` and
      - 3,181
      - 20%
    * - ``erd_order_images`` (in ``erd_order_table``)
-     - 17,186
+     - 20,490
      - 18,463
      - 0
      - 0
@@ -681,7 +685,10 @@ flow's count is below about 55,000 cells. Every unit except ``erd_exposure`` and
 The quick synthesis maps ``erd_exposure`` to 124,583 cells with 24 macros and ``erd_order_table`` to
 146,827 cells with 32 macros (164,146 and 174,289 in ``make pnr``). Flops, macros and port bits in
 the table are from the quick synthesis. The flow merges the logic of ``erd_check_eval`` outside its
-two sub-modules into the top level, so its count in ``make pnr`` is approximate.
+two sub-modules into the top level, so its count in ``make pnr`` is approximate. The quick count of
+``erd_order_images`` is from commit 915bd8f, which builds its accept images per decision (see
+Accept images of the report lane). Its count in ``make pnr`` and the other counts predate that
+change.
 
 * ``erd_fwd_history`` is the write history inside the open-order table's ``erd_table_banks``, and
   its default parameters are that instance's. The whole ``erd_table_banks`` (58,497 cells in
@@ -728,8 +735,9 @@ at the commit it names, with ``NUM_CORES`` at four on cores 2 to 7, beside test 
 ``make synth``. ``erd_position_check`` was laid out on commit 4f9015b, with the position range logic
 and the budget of commit 9426eab. The budget of commit a518104 differs from it by at most 8.4 ps on
 any port, less than the 255.9 ps of setup slack that the run left. The other rows of these commits
-use the budgets of commits a518104 (``erd_exposure``) and bbfdc6b (``erd_order_table``), which are
-those of the current ``syn/budget``.
+use the budgets of commits a518104 (``erd_exposure``) and bbfdc6b (``erd_order_table``), which were
+those of ``syn/budget`` at the time. The order-table budgets have since been regenerated on commit
+915bd8f (see Accept images of the report lane below).
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
@@ -1137,7 +1145,7 @@ in place of 107.6 ps. ``erd_order_apply`` has not been laid out again with these
 
 With the budget of commit bbfdc6b (commit 7b27d43), ``erd_order_apply`` meets every figure, with
 +171.3 ps of setup slack at WC and +74.8 ps of hold slack at BC, and so do the other three
-combinational tops that were laid out again with the current budgets (``erd_order_resolve``,
+combinational tops that were laid out again with the budgets of that commit (``erd_order_resolve``,
 ``erd_exposure_figures`` and ``erd_bucket_update``) and ``erd_exposure_update`` with the split of the
 exposure flags (commit cb82e99).
 
@@ -1163,6 +1171,89 @@ A run of ``erd_ref_price`` on commit ab6e5ad passed the clock tree step, where h
 240 buffers, and global routing at +937.1 ps of setup slack at WC and no negative hold slack. Its
 detailed routing reached about 11 GB while other builds held the rest of the machine and was
 stopped, and its row was not kept. It is run again on commit 91db935.
+
+Accept images of the report lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``erd_order_images`` was laid out on commit 0007b71 with the order-table budget of commit bbfdc6b
+(``make pnr TOP=erd_order_images``, ``make pnr-row TOP=erd_order_images``). It was routed with every
+net and no router DRC violation and met hold at BC with +75.7 ps, but missed setup at WC by 55.5 ps
+(TNS -110.9 ps). The top had 25,587 cells after placement at 7.7% utilization, and the run took
+1:09:23 at a peak of 8.6 GB. The worst path starts at ``visit_order_accept``, whose input delay of
+1,321.9 ps is its split with ``erd_order_apply``, and ends at ``report_bypass[20]`` (output delay
+54.2 ps), the markable bit of the accept outcome for the order lane of the next round. The decision
+selected the report lane's accept image in front of the key compares and the kill lookup of the
+bypass bits, so 15 logic cells and seven buffers followed the late input. The second worst path ends
+at the same output. The quick synthesis of the same RTL against the same budget gave +277.3 ps on
+that path, so the layout took 332.8 ps more than the estimate.
+
+Since commit 915bd8f ``erd_order_images`` builds the report lane's accept image and its bypass bits
+for every decision of the round in parallel, and the decisions select among them last. The four
+candidates are the image that no decision moves, the new order's entry under the report
+(``insert_accept``), the visit's second way (``visit_second_accept``) and the order's image under a
+visit or an access (``visit_order_accept``, ``access_order_accept``). The outputs are unchanged for
+every input. We checked this with a Yosys miter of the module before and after the change
+(``miter -equiv`` and ``sat -prove``), which found no difference at ``ERD_SIZE_SMALL`` or
+``ERD_SIZE_PNR``. The check is not part of the repository. The two extra kill lookups and six extra
+key compares take the quick synthesis of the top from 17,186 to 20,490 cells.
+
+``make -C syn budget-timing-<top> UNIT_SIZE=PNR`` maps one top as ``unit-timing`` does and times it
+with ``syn/constraint.sdc`` and its fragment from ``syn/budget``, as the layout reads them. The
+figures before the change were taken on commit 3c19b45, whose RTL and ``syn/`` are those of
+0007b71, by setting ``SDC_FILE`` and ``ERD_PORT_BUDGET`` for ``unit-timing-erd_order_images`` in the
+same way, because the target was added with the change (commit 10f438a). The order-table figures
+are from the OpenSTA query on the budget netlist described under Port budgets.
+
+.. list-table:: Accept images before and after the change, quick synthesis at 4,096 entries
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Before (RTL 3c19b45, budget bbfdc6b)
+     - After (RTL 915bd8f, budget 915bd8f)
+   * - Worst setup slack of ``erd_order_images`` against its budget
+     - +277.3 ps at ``report_bypass[20]``
+     - +446.9 ps at ``report_bypass[18]``
+   * - Slack at ``report_bypass[20]``
+     - +277.3 ps
+     - +527.2 ps
+   * - Input delay of ``visit_order_accept``
+     - 1,321.9 ps
+     - 1,486.8 ps
+   * - Logic from ``visit_order_accept`` to the worst output
+     - 699.6 ps
+     - 363.0 ps
+   * - Cells of ``erd_order_images``
+     - 17,186
+     - 20,490
+   * - Worst slack in the budget netlist of ``erd_order_table``
+     - +286.1 ps, none of 23,816 failing
+     - +288.5 ps, none of 23,816 failing
+   * - Slack through ``u_apply/visit_order_accept`` in that netlist
+     - +588.3 ps
+     - +957.6 ps
+   * - Slack through ``u_apply/insert_accept`` in that netlist
+     - +449.5 ps
+     - +451.8 ps
+
+The budget run splits each chained decision at the middle of its slack, so ``erd_order_apply`` gets
+half of the gain. The output delay of its ``visit_order_accept`` went from 1,031.1 to 866.2 ps, and
+``make -C syn budget-timing-erd_order_apply UNIT_SIZE=PNR`` meets with +218.0 ps at
+``order_reservation`` from ``report_lane[203]`` and +500.5 ps at ``visit_order_accept``. The splits
+of ``visit_second_accept`` (1,105.2 to 1,296.6 ps), ``access_order_accept`` (1,048.6 to 1,251.7 ps)
+and of ``insert_accept`` at ``erd_order_images`` (904.4 to 1,066.3 ps) moved later as well. Those
+of ``visit_mark_accept`` and ``visit_way_accept`` moved 12.2 and 14.4 ps earlier, and
+``erd_order_apply`` meets there with +668.2 and +615.5 ps. The output delay of ``insert_accept`` at
+``erd_order_apply`` is set by the load in ``erd_report_proc`` and went from 1,872.1 to 1,887.2 ps.
+
+The unit's own logic mapped differently in the new run, so some ports that the change does not
+reach moved too. ``rows`` of ``erd_order_reduce`` arrives 34.8 ps later (1,021.7 ps) and
+``excluded`` 28.7 ps later (725.1 ps), which leaves ``erd_order_reduce`` that much less. Its quick
+synthesis against the new budget meets with +304.0 ps (``make -C syn budget-timing-erd_order_reduce
+UNIT_SIZE=PNR``), but its last layout, which did not finish, was at -237.3 ps after detailed
+placement. ``image_entry`` and ``image_bits`` of ``erd_order_resolve`` arrive 9.3 and 9.2 ps later,
+and its quick synthesis meets with +907.4 ps. None of the four order-table tops has been laid out with the budget of commit
+915bd8f.
 
 Hold at the ports of a unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1508,17 +1599,19 @@ What was not run
   ``erd_exposure_update``, ``erd_order_resolve``, ``erd_order_apply`` and ``erd_position_check``
   were laid out to the end. ``erd_order_reduce`` (last completed step the clock tree, at -237.3 ps
   of setup slack at WC after detailed placement from ``rows[70]`` to ``first_entry[175]``) and
-  ``erd_ref_price`` were still running, and ``erd_order_images`` and ``erd_report_proc`` were queued
-  after them. The other ten tops (``erd_ingress``, ``erd_regs``, ``erd_ref_tables``,
-  ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
-  ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were not started.
+  ``erd_ref_price`` were still running, and ``erd_report_proc`` was queued after them.
+  ``erd_order_images`` was laid out on commit 0007b71 and missed setup by 55.5 ps, and it has not
+  been laid out since its accept images were split by decision. The other ten tops (``erd_ingress``,
+  ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``,
+  ``erd_position_table``, ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were
+  not started.
 * ``erd_check_eval`` has not been laid out with the split of ``expo_eval_flags_l3``. Its
   layout on the default delays predates the split.
 * Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out
   with their port budgets. The
   budgets come from the quick synthesis of each unit with the tops kept as modules, not from a
   netlist of ``make synth`` or of ``make pnr``. The budgets of ``erd_order_table`` were regenerated
-  on commit bbfdc6b, where that run meets, and ``erd_order_apply`` has not been laid out with them.
+  on commit 915bd8f, where that run meets, and none of its four tops has been laid out with them.
   The setup of the loop round with wires is timed only by the gate layout, which has not finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
   tests, only those named above were run on a netlist, on seed 1.
