@@ -64,13 +64,12 @@ Tests
        points, disabled gate and kills
    * - kill
      - Kill bits from AXI4-Lite at every level and from the pin with orders around the kill edge,
-       cancels and a replace of a killed account, which the kill rejects, a second kill during a
-       walk, then a clear and trading again. The client cancels, the exchange reject of a gate cancel
-       and the cancel acks sent around the kill of account 5 derive their session and instrument
-       from the client order id by another rule than the orders they name were placed with, so
-       each of them names a key that no open order has. The reject and the cancel acks are
-       therefore unknown reports, and this test neither rearms the walker through a cancel reject
-       nor releases the killed account's orders
+       cancels and a replace of a killed account, which the kill rejects, an exchange reject of one
+       of its gate cancels, whose order must then have exactly two gate cancels on egress, cancel
+       acks of the account's other open orders, a second kill during a walk, then a clear and
+       trading again. Every cancel, reject and ack names the session, account and instrument of its
+       order. Some of the killed account's eight orders find their open-order or position set full,
+       so the reject and the acks go to those that the model holds open
    * - reports
      - Every report type against every request, a fill or cancel ack beside a replace or cancel of
        the same order in both orders, exchange rejects of replaces and cancels, a cancel ack and a

@@ -97,6 +97,11 @@ endtask
 task automatic test_kill();
   int unsigned kill_offsets[3] = '{0, 1, 4};
   logic [31:0] status;
+  logic [63:0] first_id;
+  int unsigned open_indices[$];
+  int unsigned rejected;
+  int unsigned cancels = 0;
+  order_entry_t entry;
   start_gate();
   start_of_day(8, 8, 4);
   kill_measure_write_latency();
@@ -123,28 +128,46 @@ task automatic test_kill();
   // CANCELS AND REPLACES OF A KILLED ACCOUNT
   // The drains wait for the walk to end, so that the next kill or reject starts one from idle.
   drain_walk(100);
+  first_id = kill_next_id;
   kill_open_orders(8, 5, 1);
   reg_write(REG_KILL_ACCOUNT_INDEX, 32'd5);
   reg_write(REG_KILL_ACCOUNT, 32'd1);
   wait_cycles(8);
-  for (logic [63:0] id = kill_next_id - 8; id < kill_next_id; id++) begin
-    void'(send_cancel(int'(id % 4), 5, int'(id % 8), 1'b0, id));
-  end
-  void'(send_replace(0, 5, 0, 1'b0, kill_next_id - 8, good_price(0), good_quantity(0, 2)));
+  for (int unsigned index = 0; index < 8; index++)
+    void'(send_cancel(index % 4, 5, index % 8, index[0], first_id + index));
+  void'(send_replace(0, 5, 0, 1'b0, first_id, good_price(0), good_quantity(0, 2)));
   drain_walk(400);
 
-  // An exchange reject of a gate cancel puts the order back on the walk.
+  // An exchange reject of a gate cancel puts the order back on the walk. Some orders of the batch
+  // find their open-order or position set full, so the reject and the acks go only to those that
+  // the model holds open. The rearm comes 18 cycles after the reject's window, so STATUS is not
+  // read before then.
+  for (int unsigned index = 0; index < 8; index++)
+    if (model.get_order(8'(index % 4), first_id + index, entry)) open_indices.push_back(index);
+  if (open_indices.size() < 2)
+    tb_error($sformatf(
+             "%0d orders of account 5 open, too few to reject and ack", open_indices.size()));
+  rejected = open_indices.pop_front();
   void'(send_answer(
-      REPORT_REJECT,
-      ORDER_CANCEL,
-      int'((kill_next_id - 7) % 4),
-      5,
-      int'((kill_next_id - 7) % 8),
-      kill_next_id - 7
+      REPORT_REJECT, ORDER_CANCEL, rejected % 4, 5, rejected % 8, first_id + rejected
   ));
+  wait_sources_idle();
+  wait_cycles(6 * PHASES);
   drain_walk(400);
-  for (logic [63:0] id = kill_next_id - 6; id < kill_next_id; id++)
-    void'(send_answer(REPORT_CANCEL_ACK, ORDER_CANCEL, int'(id % 4), 5, int'(id % 8), id));
+  foreach (u_scoreboard.egress_cancel_key[number])
+    if (u_scoreboard.egress_cancel_key[number] == {8'(rejected % 4), first_id + rejected})
+      cancels++;
+  if (cancels != 2)
+    tb_error($sformatf("%0d gate cancels of the order whose cancel was rejected, not 2", cancels));
+  foreach (open_indices[position])
+    void'(send_answer(
+        REPORT_CANCEL_ACK,
+        ORDER_CANCEL,
+        open_indices[position] % 4,
+        5,
+        open_indices[position] % 8,
+        first_id + open_indices[position]
+    ));
   reg_write(REG_KILL_ACCOUNT, 32'd0);
   drain(200);
 

@@ -208,11 +208,10 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   The read-backs are counted from the register timing and the interface bound for a state-table
   command rather than measured.
 - Some tests give a walk a fixed number of cycles rather than waiting for STATUS.walking to fall.
-  In kill, for example, drain(400) separates the kill of account 5 from the exchange reject of one
-  of its gate cancels. At 4,096 entries a walk takes 1,024 windows or more, so such a test can fail
-  there whatever its watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use,
-  and its traffic (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill
-  2,048 at that size. This comes from reading the tests and has not been run.
+  At 4,096 entries a walk takes 1,024 windows or more, so such a test can fail there whatever its
+  watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use, and its traffic
+  (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill 2,048 at that
+  size. This comes from reading the tests and has not been run.
 - On two cores .ci/run leaves only 416 s of the 6,000 s that we allow it (5,584 s for commit
   0007b71 above, measured beside other work on the other cores). Commit 4f9015b, before the
   simulation models moved to -O1 and the runs to longest first, took 7,105 s and 13,688 s of CPU on
