@@ -141,7 +141,9 @@ level with the bucket time from before the WRITE. Rows BK1 to BK6 hold the revie
      - A reject of a cancel clears cancel requested and, while any kill is set, starts another lap.
      - order protocol model (make model, and make model-variants, whose run
        protocol_cancel_rule_before must find the fault); unit test order_table (a cancel reject
-       clears both cancel flags and raises the rewalk flag to the walker)
+       clears both cancel flags and raises the rewalk flag to the walker); top test
+       walk_cancel_reject (a second gate cancel within the bound of the lap from the rearm, after a
+       partial fill, and none once the order is cancelled)
    * - SR4
      - The short-sell restriction was a static check, but whether a sell is short depends on the
        position, including earlier orders still in the loop.

@@ -223,6 +223,15 @@ Tests
      - A client cancel of the entry that the lap's first visit would mark, arriving from three cycles
        before the kill write to one cycle after it, in a walk from idle and in a lap that begins in
        the middle of a walk. The test counts the cases whose cancel shares the window of that visit
+   * - walk_cancel_reject
+     - An account killed with one open order in each of three sets, one of them sharing its set with
+       an order of an account that is not killed. The exchange rejects the first order's gate
+       cancel, and the order fills one lot in the next window. The lap from the rearm must send
+       that order exactly one more gate cancel, and STATUS.walking must read 0 by ts + 4V + 20 with
+       ts the rearm cycle. A reject of the second order's cancel then starts a lap that must leave
+       the first order alone, although it fills again with its second cancel pending. After cancel
+       acks close the three orders, a kill of an account with no orders starts a lap that must
+       send no gate cancel
    * - walk_dropped_visit
      - A set with two entries of a killed account, whose first visit leaves one and drops the visits
        behind it, and one killed entry in the next set. The visit of that set is dropped either from
@@ -589,9 +598,9 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        whose kill bits cover the entry's scope, and no visit while a report arrives in every window,
        with the bound counted from the last window that held one
      - kill, walker_stall, walker_order, walk_kill_stall, kill_during_init, walk_write_remark,
-       walk_rate, walk_client_cancel, walk_dropped_visit, walk_write_passed, walk_write_settle,
-       walk_clear_rekill, walk_rekill_doubt, walk_clear_visits, random_mix, random_full,
-       walk_sinks_stalled, reset_stalled_walk, walk_matched_egress, walk_report_starved
+       walk_rate, walk_client_cancel, walk_cancel_reject, walk_dropped_visit, walk_write_passed,
+       walk_write_settle, walk_clear_rekill, walk_rekill_doubt, walk_clear_visits, random_mix,
+       random_full, walk_sinks_stalled, reset_stalled_walk, walk_matched_egress, walk_report_starved
      - cover_walker_mark, cover_walker_rewalk, cover_walker_write_rearm, cover_walker_entries_left,
        cover_walker_visit_dropped, cover_walker_dropped_visit_busy_set, cover_kill_during_walk,
        cover_kill_cleared_during_walk, cover_walker_visit_with_order,

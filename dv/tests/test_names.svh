@@ -30,6 +30,7 @@
 `ERD_TEST(walk_write_remark)
 `ERD_TEST(walk_rate)
 `ERD_TEST(walk_client_cancel)
+`ERD_TEST(walk_cancel_reject)
 `ERD_TEST(walk_dropped_visit)
 `ERD_TEST(walk_write_passed)
 `ERD_TEST(walk_clear_rekill)

@@ -211,3 +211,220 @@ task automatic test_walk_client_cancel();
   drain();
   final_checks();
 endtask
+
+// CANCEL REJECT UNDER A KILL
+localparam int unsigned REJECT_ACCOUNT = 2;
+localparam int unsigned REJECT_OTHER_ACCOUNT = 3;
+localparam int unsigned REJECT_EMPTY_ACCOUNT = 4;
+localparam int unsigned REJECT_REARM_CYCLES = 18;  // after the last cycle of the reject's window
+localparam int unsigned REJECT_LOTS = 3;
+
+function automatic rate_key_t reject_key(order_info_t entry);
+  return {8'(entry.session), entry.id};
+endfunction
+
+function automatic order_info_t reject_entry(int unsigned session, int unsigned account,
+                                             int unsigned instrument, bit sell, int unsigned set,
+                                             ref logic [63:0] next_id);
+  order_info_t entry;
+  entry.session = session;
+  entry.account = account;
+  entry.instrument = instrument;
+  entry.sell = sell;
+  entry.id = exposure_id_in_set(session, set, next_id);
+  entry.price = good_price(instrument);
+  entry.quantity = good_quantity(instrument, REJECT_LOTS);
+  next_id = entry.id + 1;
+  return entry;
+endfunction
+
+// The exchange rejects the gate cancel of `rejected`, and `filled` takes one lot in the next
+// window, before the rearm. Nothing else arrives until STATUS.walking falls, so the lap from the
+// rearm cycle ts is held to the bound of a walk from idle. Exactly one gate cancel may follow, the
+// one of `rejected`.
+task automatic reject_lap(string name, order_info_t rejected, order_info_t filled);
+  longint unsigned planned;
+  longint unsigned taken;
+  longint unsigned window_end;
+  longint unsigned fill_taken;
+  longint unsigned ts;
+  longint unsigned bound;
+  int unsigned from;
+  int unsigned seen;
+  int unsigned allowed;
+  int unsigned required;
+  int tag;
+
+  from = rate_cancel_keys.size();
+  seen = race_count(0, reject_key(rejected));
+  @(posedge clk);
+  planned = cycle + 8;
+  tag = send_answer(
+      REPORT_REJECT,
+      ORDER_CANCEL,
+      rejected.session,
+      rejected.account,
+      rejected.instrument,
+      rejected.id,
+      0,
+      0,
+      ANY_PHASE,
+      planned
+  );
+  u_report_source.wait_taken(tag, taken);
+  window_end = rate_window_end_after(taken - 1);
+  ts = window_end + REJECT_REARM_CYCLES;
+  tag = send_fill(
+      filled.session,
+      filled.account,
+      filled.instrument,
+      filled.id,
+      filled.price,
+      good_quantity(
+          filled.instrument, 1
+      ),
+      1'b0,
+      ORDER_NEW,
+      ANY_PHASE,
+      window_end + 1
+  );
+  u_report_source.wait_taken(tag, fill_taken);
+  if (fill_taken >= ts)
+    tb_error($sformatf("%s: fill taken at %0d, not before the rearm at %0d", name, fill_taken, ts));
+
+  // The model must hold the second cancel as due, not merely allowed.
+  model.cancel_bounds(8'(rejected.session), rejected.id, allowed, required);
+  if (required != seen + 1 || allowed != seen + 1)
+    tb_error($sformatf(
+             "%s: model allows %0d and requires %0d gate cancels after the reject, %0d seen",
+             name,
+             allowed,
+             required,
+             seen
+             ));
+
+  // WALK FROM THE REARM
+  wait_until_cycle(ts + 2);
+  rate_poll_walk();
+  if (!rate_reads[0].walking)
+    tb_error($sformatf("%s: STATUS.walking read 0 after the rearm at %0d", name, ts));
+  rate_check_fall(name, ts, ts, OPEN_SETS, from);
+
+  // ONE GATE CANCEL, FOR THE REJECTED ORDER
+  bound = ts + PHASES * OPEN_SETS + RATE_FALL_SLACK;
+  if (rate_cancel_keys.size() - from != 1 || race_count(from, reject_key(rejected)) != 1)
+    tb_error($sformatf(
+             "%s: %0d gate cancels after the reject, %0d of the rejected order, expected 1 and 1",
+             name,
+             rate_cancel_keys.size() - from,
+             race_count(
+                 from, reject_key(rejected)
+             )
+             ));
+  else if (rate_cancel_valid[from] > bound)
+    tb_error($sformatf(
+             "%s: second gate cancel valid at %0d, past ts + 4V + 20 = %0d",
+             name,
+             rate_cancel_valid[from],
+             bound
+             ));
+  else
+    tb_note($sformatf(
+            "walk_cancel_reject: %s: rearm at ts = reject window end + %0d, second gate cancel valid at ts + %0d, bound ts + %0d",
+            name,
+            REJECT_REARM_CYCLES,
+            rate_cancel_valid[from] - ts,
+            bound - ts
+            ));
+endtask
+
+task automatic test_walk_cancel_reject();
+  logic [63:0] next_id = 64'd95000;
+  order_info_t other;
+  order_info_t first;
+  order_info_t second;
+  order_info_t third;
+  order_info_t entries[$];
+  int unsigned cancels_expected[4] = '{0, 2, 2, 1};
+  rate_key_t expected[$];
+  int unsigned sequence_number;
+  int unsigned from;
+
+  rate_watch_egress();
+  start_gate();
+  start_of_day(8, 8, 4);
+  kill_measure_write_latency();
+
+  // ENTRIES
+  // The first order shares its set with an order of an account that is never killed, in the way
+  // below it, so its visit must pass over that way.
+  other = reject_entry(3, REJECT_OTHER_ACCOUNT, 4, 1'b0, 5, next_id);
+  first = reject_entry(0, REJECT_ACCOUNT, 1, 1'b0, 5, next_id);
+  second = reject_entry(2, REJECT_ACCOUNT, 2, 1'b1, 9, next_id);
+  third = reject_entry(1, REJECT_ACCOUNT, 3, 1'b0, 12, next_id);
+  entries = '{other, first, second, third};
+  sequence_number = 32'(orders_seen);
+  foreach (entries[index])
+    void'(send_new(
+        entries[index].session,
+        entries[index].account,
+        entries[index].instrument,
+        entries[index].sell,
+        entries[index].id,
+        entries[index].price,
+        entries[index].quantity
+    ));
+  wait_sources_idle();
+  wait_cycles(60);
+  foreach (entries[index])
+    if (u_scoreboard.verdict_log[sequence_number+index] !== {1'b1, REASON_NONE})
+      tb_error($sformatf("order %0d of the test was not accepted", index));
+
+  // KILL AND FIRST WALK
+  from = rate_cancel_keys.size();
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(REJECT_ACCOUNT));
+  rate_walk("kill with three orders to cancel", REG_KILL_ACCOUNT, 32'd1, 0, OPEN_SETS);
+  expected = '{reject_key(first), reject_key(second), reject_key(third)};
+  rate_check_cancels("kill with three orders to cancel", from, expected);
+
+  // REJECT OF THE FIRST ORDER'S CANCEL
+  reject_lap("reject of the first order's cancel", first, first);
+
+  // REJECT OF THE SECOND ORDER'S CANCEL
+  // The first order has its second cancel pending, so this lap must leave it alone although it
+  // fills again.
+  reject_lap("reject of the second order's cancel, first order pending", second, first);
+
+  // CANCEL ACKS, THEN A LAP OVER THE CLOSED ORDERS
+  void'(send_answer(
+      REPORT_CANCEL_ACK, ORDER_CANCEL, first.session, first.account, first.instrument, first.id
+  ));
+  void'(send_answer(
+      REPORT_CANCEL_ACK, ORDER_CANCEL, second.session, second.account, second.instrument, second.id
+  ));
+  void'(send_answer(
+      REPORT_CANCEL_ACK, ORDER_CANCEL, third.session, third.account, third.instrument, third.id
+  ));
+  wait_sources_idle();
+  wait_cycles(60);
+  from = rate_cancel_keys.size();
+  reg_write(REG_KILL_ACCOUNT_INDEX, 32'(REJECT_EMPTY_ACCOUNT));
+  rate_walk("kill after the cancel acks", REG_KILL_ACCOUNT, 32'd1, 2, OPEN_SETS);
+  if (rate_cancel_keys.size() != from)
+    tb_error($sformatf("%0d gate cancels after the cancel acks", rate_cancel_keys.size() - from));
+  foreach (entries[index])
+    if (race_count(0, reject_key(entries[index])) != cancels_expected[index])
+      tb_error($sformatf(
+               "order %0d of the test got %0d gate cancels, expected %0d",
+               index,
+               race_count(
+                   0, reject_key(entries[index])
+               ),
+               cancels_expected[index]
+               ));
+
+  rate_clear_account(REJECT_EMPTY_ACCOUNT);
+  rate_clear_account(REJECT_ACCOUNT);
+  drain();
+  final_checks();
+endtask
