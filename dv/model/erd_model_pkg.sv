@@ -30,7 +30,6 @@ package erd_model_pkg;
   localparam longint unsigned DRAIN_BOUND = 64 * WINDOW_CYCLES;
   localparam longint unsigned EMPTY_DRAIN_BOUND = 2 * WINDOW_CYCLES;
   localparam longint unsigned COUNTER_SETTLE = 48;
-  localparam longint unsigned REGISTER_SETTLE = 2;
   localparam longint unsigned WALK_SETTLE = 8;  // a walk shows in STATUS by then
   localparam longint unsigned VISIT_KILL_READ = 10;  // kill bits of the ways a visit reads
   localparam longint unsigned VISIT_KILL_WRITTEN = 12;  // and of ways written in the round before
@@ -85,6 +84,18 @@ package erd_model_pkg;
   } gate_cancel_t;
 
   typedef gate_cancel_t cancel_table_t[cancel_key_t];
+
+  // A read of TABLE_STATUS or TABLE_DATA after a table command returns one of these, by whether
+  // the command's write response was shown by the cycle after the read (read_result).
+  typedef struct {
+    bit [31:0] data;
+    bit [31:0] care;  // bits that the specification fixes
+    bit after_command;
+    bit status;  // TABLE_STATUS, whose busy and error bits follow the command
+    longint unsigned command_accepted;
+    bit [31:0] answered_data;  // TABLE_DATA once a READ is answered OKAY
+    bit [31:0] answered_care;
+  } read_expect_t;
 
   // An entry written back with both cancel flags clear may get a cancel from a visit before the
   // WRITE's slot as well as one after it. Its first cancel after the WRITE tells which.
@@ -319,7 +330,7 @@ package erd_model_pkg;
     bit [31:0] kill_account_index;
     longint unsigned register_write[bit [11:0]];
     bit [31:0] register_before[bit [11:0]];  // read value in the cycle of the last write
-    bit register_before_exact[bit [11:0]];
+    bit [31:0] register_before_care[bit [11:0]];
 
     // CONFIGURATION
     session_config_t shadow_session[SESSIONS];
@@ -385,6 +396,11 @@ package erd_model_pkg;
     bit table_error_exact;
     bit any_table_command;
     longint unsigned last_table_command;
+    bit commit_refused_since_command;  // TABLE_STATUS.error no longer follows the command
+    bit error_before_command;
+    bit error_before_exact;
+    bit [31:0] data_before_command[TABLE_DATA_WORDS];
+    bit data_before_exact[TABLE_DATA_WORDS];
 
     // STATE-TABLE COMMAND WAITING FOR ITS SLOT
     bit command_waiting;
@@ -631,11 +647,37 @@ package erd_model_pkg;
     endfunction
 
     function void axil_read(longint unsigned cycle_accepted, bit [11:0] addr,
-                            output bit [31:0] expected_data, output bit [1:0] expected_resp,
-                            output bit exact);
+                            output read_expect_t expected, output bit [1:0] expected_resp);
       begin_call(cycle_accepted, SLOT_READ);
-      do_read(cycle_accepted, addr, expected_data, exact);
+      read_register(cycle_accepted, addr, expected);
       expected_resp = RESP_OKAY;
+    endfunction
+
+    // What a read accepted in cycle `accepted` returns. After a table command, `shown` tells
+    // whether the command's write response has been seen, first in cycle `answered` with
+    // `response`. The read returns the result from tb - 1 on, and TABLE_STATUS reads busy from
+    // tw + 1 until then.
+    function void read_result(read_expect_t expected, longint unsigned accepted, bit shown,
+                              longint unsigned answered, bit [1:0] response, output bit [31:0] data,
+                              output bit [31:0] care);
+      bit done = shown && answered <= accepted + 1;
+      data = expected.data;
+      care = expected.care;
+      if (!expected.after_command) return;
+      if (expected.status) begin
+        if (done) begin
+          data = '0;
+          data[TABLE_STATUS_ERROR] = response == RESP_SLVERR;
+          care = '1;
+        end else if (accepted > expected.command_accepted) begin
+          data = '0;
+          data[TABLE_STATUS_BUSY] = 1'b1;
+          care = '1;
+        end
+      end else if (done && response == RESP_OKAY) begin
+        data = expected.answered_data;
+        care = expected.answered_care;
+      end
     endfunction
 
     function void kill_pin_rise(longint unsigned cycle_first_high);
@@ -1590,18 +1632,17 @@ package erd_model_pkg;
       return value;
     endfunction
 
+    // A drain of `rows` rows from `boundary`, in `cycle`.
+    protected function drain_e drain_after(bit known, longint unsigned boundary, int unsigned rows,
+                                           longint unsigned cycle);
+      if (!known) return DRAIN_IDLE;
+      if (rows == 0) return cycle < boundary + EMPTY_DRAIN_BOUND ? DRAIN_UNKNOWN : DRAIN_IDLE;
+      if (cycle + WINDOW_CYCLES < boundary + WINDOW_CYCLES * rows) return DRAIN_BUSY;
+      return cycle < boundary + DRAIN_BOUND ? DRAIN_UNKNOWN : DRAIN_IDLE;
+    endfunction
+
     protected function drain_e drain_state(longint unsigned cycle);
-      drain_e state = DRAIN_IDLE;
-      if (st.drain_known) begin
-        if (st.drain_rows == 0) begin
-          if (cycle < st.drain_boundary + EMPTY_DRAIN_BOUND) state = DRAIN_UNKNOWN;
-        end else if (cycle + WINDOW_CYCLES < st.drain_boundary + WINDOW_CYCLES * st.drain_rows)
-        begin
-          state = DRAIN_BUSY;
-        end else if (cycle < st.drain_boundary + DRAIN_BOUND) begin
-          state = DRAIN_UNKNOWN;
-        end
-      end
+      drain_e state = drain_after(st.drain_known, st.drain_boundary, st.drain_rows, cycle);
       // A second COMMIT before the first one's boundary is taken as accepted, but not exactly.
       if (st.pending.size() > 0 && state == DRAIN_IDLE) state = DRAIN_UNKNOWN;
       return state;
@@ -2879,10 +2920,10 @@ package erd_model_pkg;
                                           bit [31:0] data);
       bit [11:0] word = {address[11:2], 2'b00};
       bit [31:0] previous;
-      bit previous_exact;
-      do_read(cycle, word, previous, previous_exact);
+      bit [31:0] previous_care;
+      do_read(cycle, word, previous, previous_care);
       st.register_before[word] = previous;
-      st.register_before_exact[word] = previous_exact;
+      st.register_before_care[word] = previous_care;
       last_write_exact = 1'b1;
       st.register_write[word] = cycle;
 
@@ -2918,11 +2959,18 @@ package erd_model_pkg;
       end else if (word == REG_TABLE_ROW) begin
         st.table_row = {6'b0, data[TABLE_ROW_WAY+WAY_WIDTH-1:0]};
       end else if (word == REG_TABLE_COMMAND) begin
+        st.error_before_command = st.table_error;
+        st.error_before_exact = st.table_error_exact;
+        st.data_before_command = st.table_data;
+        st.data_before_exact = st.table_data_exact;
         return table_command(cycle, {28'b0, data[3:0]});
       end else if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) begin
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         st.table_data[index] = data;
         st.table_data_exact[index] = 1'b1;
+        // The last command was answered before this write, so it holds either way.
+        st.data_before_command[index] = data;
+        st.data_before_exact[index] = 1'b1;
       end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
                    SESSION_CONFIG_STRIDE) begin
         int unsigned session = (word - REG_SESSION_CONFIG) / SESSION_CONFIG_STRIDE;
@@ -2951,6 +2999,7 @@ package erd_model_pkg;
       drain_e drain = drain_state(cycle);
       if (!st.init_done || drain == DRAIN_BUSY) begin
         st.table_error_exact = 1'b0;
+        st.commit_refused_since_command = 1'b1;
         return RESP_SLVERR;
       end
       // Between the drain's certain end and its bound the model assumes it has finished.
@@ -2986,8 +3035,9 @@ package erd_model_pkg;
       bit refused = 1'b0;
       bit defined = 1'b1;
 
-      st.any_table_command  = 1'b1;
+      st.any_table_command = 1'b1;
       st.last_table_command = cycle;
+      st.commit_refused_since_command = 1'b0;
       if (replaying && refused_calls.exists(current_call.number)) begin
         st.table_error = 1'b1;
         st.table_error_exact = 1'b1;
@@ -3440,66 +3490,130 @@ package erd_model_pkg;
       return 1'b0;
     endfunction
 
-    protected function bit kill_settled(longint unsigned cycle);
-      if (st.changes.size() > 0) begin
-        foreach (st.changes[i]) if (st.changes[i].kind != CHANGE_ENABLE) return 1'b0;
-      end
-      if (st.kill_change_seen && cycle <= st.last_kill_effective) return 1'b0;
-      if (st.pin_rise_seen && cycle <= st.pin_rise + KILL_PIN_DELAY + 1) return 1'b0;
-      return 1'b1;
+    // The kill pin is first seen some cycles before the bit it sets.
+    protected function bit pin_settled(longint unsigned cycle);
+      return !(st.pin_rise_seen && cycle <= st.pin_rise + KILL_PIN_DELAY + 1);
     endfunction
 
-    protected function void do_read(longint unsigned cycle, bit [11:0] address,
-                                    output bit [31:0] data, output bit exact);
+    // Kill bits in force in `cycle`, with the changes not yet applied.
+    protected function void kills_at(longint unsigned cycle, int unsigned account,
+                                     output bit global_killed, output bit [SESSIONS-1:0] sessions,
+                                     output bit account_killed);
+      global_killed = st.kill_global;
+      sessions = st.kill_session;
+      account_killed = st.kill_account.exists(account);
+      foreach (st.changes[i]) begin
+        if (st.changes[i].effective > cycle) continue;
+        case (st.changes[i].kind)
+          CHANGE_GLOBAL: global_killed = st.changes[i].value[0];
+          CHANGE_SESSION: sessions = st.changes[i].value[SESSIONS-1:0];
+          CHANGE_ACCOUNT: begin
+            if (st.changes[i].index == account) account_killed = st.changes[i].value[0];
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    protected function int unsigned commits_by(longint unsigned cycle);
+      int unsigned count = 0;
+      foreach (st.pending[i]) if (st.pending[i].boundary <= cycle) count++;
+      return count;
+    endfunction
+
+    // The drain as STATUS shows it in `cycle`, with the commits whose boundary has passed by then.
+    protected function drain_e drain_read(longint unsigned cycle);
+      bit known = st.drain_known;
+      longint unsigned boundary = st.drain_boundary;
+      int unsigned rows = st.drain_rows;
+      int unsigned commits = 0;
+      foreach (st.pending[i]) begin
+        if (st.pending[i].boundary > cycle) continue;
+        known = 1'b1;
+        boundary = st.pending[i].boundary;
+        rows = st.pending[i].bank.size();
+        commits++;
+      end
+      if (commits > 1) return DRAIN_UNKNOWN;
+      return drain_after(known, boundary, rows, cycle);
+    endfunction
+
+    // A read returns the register as it stands in the cycle after its acceptance.
+    protected function void read_register(longint unsigned cycle, bit [11:0] address,
+                                          output read_expect_t expected);
       bit [11:0] word = {address[11:2], 2'b00};
-      data  = '0;
-      exact = 1'b1;
+      bit [31:0] data = '0;
+      bit [31:0] care = '1;
+      longint unsigned next = cycle + 1;
+      bit global_killed;
+      bit [SESSIONS-1:0] sessions;
+      bit account_killed;
+      expected = '{default: '0};
 
       if (word == REG_ID) begin
         data = GATE_ID;
       end else if (word == REG_CONTROL) begin
         data[CONTROL_ENABLE] = st.control_enable;
       end else if (word == REG_STATUS) begin
-        drain_e drain = drain_state(cycle);
+        drain_e drain = drain_read(next);
         data[STATUS_INIT_DONE] = st.init_done;
-        data[STATUS_DRAINING] = drain == DRAIN_BUSY;
-        data[STATUS_WALKING] = 1'b0;
+        data[STATUS_DRAINING]  = drain == DRAIN_BUSY;
         // Bit 3 is the index of the open bank, which swaps at every commit boundary.
-        data[STATUS_OPEN_BANK] = st.open_bank_index;
-        exact = st.init_done && drain != DRAIN_UNKNOWN && !st.any_kill && !commit_near(cycle);
+        data[STATUS_OPEN_BANK] = st.open_bank_index ^ commits_by(next) [0];
+        // The end of init is seen only when the streams open. STATUS.walking is judged by the
+        // scoreboard once any kill has been set.
+        care[STATUS_INIT_DONE] = st.init_done;
+        care[STATUS_DRAINING]  = drain != DRAIN_UNKNOWN;
+        care[STATUS_WALKING]   = !st.any_kill;
       end else if (word == REG_EPOCH) begin
-        data  = st.epoch;
-        exact = !commit_near(cycle);
+        data = st.epoch + commits_by(next);
       end else if (word == REG_KILL_GLOBAL) begin
-        data[0] = st.kill_global;
-        exact   = kill_settled(cycle);
+        kills_at(next, 0, global_killed, sessions, account_killed);
+        data[0] = global_killed;
+        care[0] = pin_settled(cycle);
       end else if (word == REG_KILL_SESSION) begin
-        data  = st.kill_session;
-        exact = kill_settled(cycle);
+        kills_at(next, 0, global_killed, sessions, account_killed);
+        data = sessions;
       end else if (word == REG_KILL_ACCOUNT_INDEX) begin
-        data  = st.kill_account_index;
+        data = st.kill_account_index;
       end else if (word == REG_KILL_ACCOUNT) begin
         bit [31:0] index = written_now(REG_KILL_ACCOUNT_INDEX, cycle) ?
             st.register_before[REG_KILL_ACCOUNT_INDEX] : st.kill_account_index;
-        data[0] = st.kill_account.exists(index);
-        exact = kill_settled(cycle);
+        kills_at(next, index, global_killed, sessions, account_killed);
+        data[0] = index < ACCOUNTS && account_killed;
       end else if (word == REG_REF_MAX_AGE_LO) begin
-        data  = st.shadow_max_age[31:0];
+        data = st.shadow_max_age[31:0];
       end else if (word == REG_REF_MAX_AGE_HI) begin
-        data  = st.shadow_max_age[63:32];
+        data = st.shadow_max_age[63:32];
       end else if (word == REG_TABLE_SELECT) begin
-        data  = st.table_select;
+        data = st.table_select;
       end else if (word == REG_TABLE_ROW) begin
-        data  = st.table_row;
+        data = st.table_row;
       end else if (word == REG_TABLE_STATUS) begin
         data[TABLE_STATUS_ERROR] = st.table_error;
-        exact = st.table_error_exact && !access_open &&
-            !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
+        care[TABLE_STATUS_ERROR] = st.table_error_exact;
+        // A refused COMMIT may set the error bit too.
+        if (st.any_table_command && !st.commit_refused_since_command) begin
+          expected.after_command = 1'b1;
+          expected.status = 1'b1;
+          expected.command_accepted = st.last_table_command;
+          if (cycle == st.last_table_command) begin
+            data[TABLE_STATUS_ERROR] = st.error_before_command;
+            care[TABLE_STATUS_ERROR] = st.error_before_exact;
+          end
+        end
       end else if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) begin
         int unsigned index = (word - REG_TABLE_DATA) / 4;
         data = st.table_data[index];
-        exact = st.table_data_exact[index] && !access_open &&
-            !(st.any_table_command && cycle < st.last_table_command + REGISTER_SETTLE);
+        care = st.table_data_exact[index] ? '1 : '0;
+        if (st.any_table_command) begin
+          expected.after_command = 1'b1;
+          expected.command_accepted = st.last_table_command;
+          expected.answered_data = data;
+          expected.answered_care = care;
+          data = st.data_before_command[index];
+          care = st.data_before_exact[index] ? '1 : '0;
+        end
       end else if (word >= REG_SESSION_CONFIG && word < REG_SESSION_CONFIG + SESSIONS *
                    SESSION_CONFIG_STRIDE) begin
         int unsigned session = (word - REG_SESSION_CONFIG) / SESSION_CONFIG_STRIDE;
@@ -3508,32 +3622,49 @@ package erd_model_pkg;
         else if (offset == SESSION_CONFIG_RATE) data = st.shadow_session[session].rate;
         else if (offset == SESSION_CONFIG_BURST) data[15:0] = st.shadow_session[session].burst;
       end else if (word >= REG_REASON_COUNT && word < REG_REASON_COUNT + 4 * REASON_COUNTERS) begin
-        data  = st.reason_counter[(word-REG_REASON_COUNT)/4];
-        exact = !traffic_near(cycle);
+        data = st.reason_counter[(word-REG_REASON_COUNT)/4];
+        care = traffic_near(cycle) ? '0 : '1;
       end else if (word >= REG_REPORT_COUNT && word < REG_UNKNOWN_REPORTS) begin
-        data  = st.report_counter[(word-REG_REPORT_COUNT)/4];
-        exact = !traffic_near(cycle);
+        data = st.report_counter[(word-REG_REPORT_COUNT)/4];
+        care = traffic_near(cycle) ? '0 : '1;
       end else if (word == REG_UNKNOWN_REPORTS) begin
-        data  = st.unknown_counter;
-        exact = !traffic_near(cycle);
+        data = st.unknown_counter;
+        care = traffic_near(cycle) ? '0 : '1;
       end else if (word == REG_OVERFILLS) begin
-        data  = st.overfill_counter;
-        exact = !traffic_near(cycle);
+        data = st.overfill_counter;
+        care = traffic_near(cycle) ? '0 : '1;
       end else if (word == REG_AUDIT_DROPS) begin
         // Drops depend on the audit sink, which the model does not see.
-        exact = 1'b0;
+        care = '0;
       end else if (word == REG_WALKER_CANCELS) begin
-        data  = st.walker_counter;
-        exact = !st.any_kill;
+        data = st.walker_counter;
+        care = st.any_kill ? '0 : '1;
       end else if (word == REG_MALFORMED_REPORTS) begin
-        data  = st.malformed_counter;
-        exact = !traffic_near(cycle);
+        data = st.malformed_counter;
+        care = traffic_near(cycle) ? '0 : '1;
       end
 
       // A read taken in the cycle of a write of the same register returns the value before it.
       if (holds_write(word) && written_now(word, cycle)) begin
-        data  = st.register_before[word];
-        exact = st.register_before_exact[word];
+        data = st.register_before[word];
+        care = st.register_before_care[word];
+        expected.after_command = 1'b0;
+      end
+      expected.data = data;
+      expected.care = care;
+    endfunction
+
+    // The value a write finds, for a read in its own cycle. The table command before it has been
+    // answered, so TABLE_DATA holds its result.
+    protected function void do_read(longint unsigned cycle, bit [11:0] address,
+                                    output bit [31:0] data, output bit [31:0] care);
+      read_expect_t expected;
+      read_register(cycle, address, expected);
+      data = expected.data;
+      care = expected.care;
+      if (expected.after_command && !expected.status) begin
+        data = expected.answered_data;
+        care = expected.answered_care;
       end
     endfunction
 
@@ -3549,11 +3680,6 @@ package erd_model_pkg;
       if (word >= REG_TABLE_DATA && word < REG_TABLE_DATA + 4 * TABLE_DATA_WORDS) return 1'b1;
       return word >= REG_SESSION_CONFIG &&
           word < REG_SESSION_CONFIG + SESSIONS * SESSION_CONFIG_STRIDE;
-    endfunction
-
-    protected function bit commit_near(longint unsigned cycle);
-      if (st.pending.size() > 0) return 1'b1;
-      return st.commit_seen && cycle < st.last_commit_boundary + REGISTER_SETTLE;
     endfunction
 
     // INVARIANTS

@@ -123,18 +123,47 @@ module erd_model_selftest;
 
   // REGISTER ACCESS
 
+  // Write response of the last table command. One that needs no slot answers two cycles after
+  // its acceptance.
+  bit command_shown;
+  longint unsigned command_answer;
+  bit [1:0] command_response;
+
   function automatic bit [1:0] write(bit [11:0] address, bit [31:0] data);
     bit [1:0] response;
     model.axil_write(cyc, address, data, response);
+    if (address == REG_TABLE_COMMAND) begin
+      command_shown = !model.state_access_pending();
+      command_answer = cyc + 2;
+      command_response = response;
+    end
     cyc++;
     return response;
   endfunction
 
-  function automatic bit [31:0] read(bit [11:0] address, output bit exact);
+  function automatic bit access_done(longint unsigned answered, bit [1:0] response,
+                                     output string complaint);
+    command_shown = 1'b1;
+    command_answer = answered;
+    command_response = response;
+    return model.state_access_done(answered, response, complaint);
+  endfunction
+
+  // Exact when every bit is fixed.
+  function automatic bit [31:0] read_masked(bit [11:0] address, output bit [31:0] care);
+    read_expect_t expected;
     bit [31:0] data;
-    bit [ 1:0] response;
-    model.axil_read(cyc, address, data, response, exact);
+    bit [1:0] response;
+    model.axil_read(cyc, address, expected, response);
+    model.read_result(expected, cyc, command_shown, command_answer, command_response, data, care);
     cyc++;
+    return data;
+  endfunction
+
+  function automatic bit [31:0] read(bit [11:0] address, output bit exact);
+    bit [31:0] care;
+    bit [31:0] data = read_masked(address, care);
+    exact = care == '1;
     return data;
   endfunction
 
@@ -143,9 +172,10 @@ module erd_model_selftest;
     string complaint;
     if (!model.state_access_pending()) return;
     cyc += 8;
-    check("state-table command settles", model.state_access_done(cyc, response, complaint));
+    check("state-table command settles", access_done(cyc, response, complaint));
     cyc += 4;
-    check("state-table command found an idle window", model.state_access_check(cyc, complaint));
+    check($sformatf("state-table command found an idle window (%s)", complaint),
+          model.state_access_check(cyc, complaint));
   endfunction
 
   function automatic bit [1:0] table_command(int table_id, int row, int way, int command,
@@ -803,7 +833,7 @@ module erd_model_selftest;
     send(t0, ORDER_NEW, 0, S3, 7, 144, 64'h87, 100, 1, start + 9000);
     expect_order("order beside the WRITE", t0, 1'b0, REASON_GATE_DISABLED);
     cyc += 8;
-    check("WRITE beside the order settles", model.state_access_done(cyc, RESP_OKAY, complaint));
+    check("WRITE beside the order settles", access_done(cyc, RESP_OKAY, complaint));
     cyc += 4;
     check("WRITE beside the order took a window", model.state_access_check(cyc, complaint));
     cyc += 100;
@@ -1142,7 +1172,7 @@ module erd_model_selftest;
                     64'hEE00 + window, 0, 0, REASON_UNKNOWN_ORDER);
       end
       cyc = first + answer_offset[case_index];
-      check($sformatf("case %0d settles", case_index), model.state_access_done(
+      check($sformatf("case %0d settles", case_index), access_done(
             cyc, answers[case_index], complaint));
       cyc += 4;
       check($sformatf("case %0d is judged as expected", case_index), model.state_access_check(
@@ -1323,7 +1353,7 @@ module erd_model_selftest;
     write_unmarked("write back in set 1 refused later", ids[4], 1'b0);
     check("set 1 is marked for the WRITE", cancel_counts(ids[4], 3, 3) && marked(ids[4]));
     cyc += 8;
-    check("the WRITE is refused", model.state_access_done(cyc, RESP_SLVERR, complaint));
+    check("the WRITE is refused", access_done(cyc, RESP_SLVERR, complaint));
     check("set 1 keeps its two cancels", cancel_counts(ids[4], 2, 2) && marked(ids[4]));
 
     // A kill while a WRITE waits may meet the old row first
@@ -1400,7 +1430,7 @@ module erd_model_selftest;
     start_write(40, state_row(96'd77));
     t0 = at_phase(0);
     send(t0, ORDER_NEW, 0, S0, 12, 33, 64'h3100, 100, 1, tod_at(t0));
-    check("WRITE refused after the order", model.state_access_done(cyc, RESP_SLVERR, complaint));
+    check("WRITE refused after the order", access_done(cyc, RESP_SLVERR, complaint));
     cyc = t0 + 3;
     check("COMMIT before the order's configuration read", write(REG_COMMIT, 1) == RESP_OKAY);
     expect_order("order while disabled", t0, 1'b0, REASON_GATE_DISABLED);
@@ -1417,7 +1447,7 @@ module erd_model_selftest;
     check("cancel of the open mark waits on the gate", model.verdict_q.size() == 1 &&
           !model.verdict_q[0].exact && model.verdict_q[0].reason == REASON_CANCEL_PENDING);
     cyc += 8;
-    check("WRITE refused while the mark is open", model.state_access_done(
+    check("WRITE refused while the mark is open", access_done(
           cyc, RESP_SLVERR, complaint));
     cyc = t0 + 32;
     check("the gate accepts the cancel", model.settle_open_verdict(cyc, 1'b1, REASON_NONE));
@@ -1526,7 +1556,7 @@ module erd_model_selftest;
     check("cancel of set 12", gate_cancel_ordered(23, ids[3]));
     write_unmarked("write back in set 1 refused later", ids[4], 1'b0);
     cyc += 8;
-    check("refused with no return through set 0", model.state_access_done(
+    check("refused with no return through set 0", access_done(
           cyc, RESP_SLVERR, complaint));
     check("so set 1 may not come back", !model.gate_cancel_in_order(
           cancel_beat(0, S0, 23, 33, ids[4]), set, previous));
@@ -1538,7 +1568,7 @@ module erd_model_selftest;
     write_unmarked("write back in set 2 refused after its return", ids[8], 1'b0);
     check("the WRITE's lap lets set 2 come back", gate_cancel_ordered(26, ids[8]));
     cyc += 8;
-    check("the refusal finds the return on its lap", !model.state_access_done(
+    check("the refusal finds the return on its lap", !access_done(
           cyc, RESP_SLVERR, complaint));
 
     // Visits sample the kill bits 10 and 12 cycles after their slot
@@ -1604,7 +1634,7 @@ module erd_model_selftest;
     send_report("unknown report in the second window", REPORT_ACK, ORDER_NEW, S0, 60, 33, 64'hEF00,
                 0, 0, REASON_UNKNOWN_ORDER);
     cyc = first + 32;
-    check("WRITE behind two reports answers", model.state_access_done(cyc, RESP_OKAY, complaint));
+    check("WRITE behind two reports answers", access_done(cyc, RESP_OKAY, complaint));
     cyc += 4;
     check("WRITE behind two reports takes the third window", model.state_access_check(
           cyc, complaint) && model.command_slots[$] == first + 8);
@@ -1622,7 +1652,7 @@ module erd_model_selftest;
     check("the fill sees the written row",
           last_audit.credit_before == 96'd6000 && last_audit.credit_after == 96'd6000);
     cyc = first + 24;
-    check("WRITE in the first window answers", model.state_access_done(cyc, RESP_OKAY, complaint));
+    check("WRITE in the first window answers", access_done(cyc, RESP_OKAY, complaint));
     cyc += 4;
     check("WRITE in the first window is judged", model.state_access_check(cyc, complaint));
     cyc += 60;
@@ -1643,7 +1673,7 @@ module erd_model_selftest;
                     64'hEF00 + window, 0, 0, REASON_UNKNOWN_ORDER);
     end
     cyc = first + 64;
-    check("WRITE behind 16 reports refused", model.state_access_done(cyc, RESP_SLVERR, complaint));
+    check("WRITE behind 16 reports refused", access_done(cyc, RESP_SLVERR, complaint));
     cyc += 4;
     check("refused WRITE is judged", model.state_access_check(cyc, complaint));
     cyc += 60;
@@ -1652,6 +1682,161 @@ module erd_model_selftest;
           image[95:0] == 96'd5600 && image[191:96] == 96'd400 && exact);
     void'(write(REG_CONTROL, 1));
     cyc += 4;
+  endfunction
+
+  // REGISTER READS MEETING WRITES AND COMMANDS
+
+  // A kill bit written in cycle tw reads back new from a read taken in tw + 1.
+  function automatic void kill_reads();
+    bit exact;
+    longint unsigned tw;
+    cyc += 16;
+    void'(write(REG_KILL_ACCOUNT_INDEX, 50));
+    tw = cyc;
+    void'(write(REG_KILL_ACCOUNT, 1));
+    cyc = tw;
+    check("KILL_ACCOUNT read in the cycle of its write is old", read(REG_KILL_ACCOUNT, exact
+          ) == 0 && exact);
+    check("KILL_ACCOUNT read one cycle after its write is new", read(REG_KILL_ACCOUNT, exact
+          ) == 1 && exact);
+    tw = cyc;
+    void'(write(REG_KILL_SESSION, 32'h1 << 31));
+    check("KILL_SESSION read one cycle after its write is new", read(REG_KILL_SESSION, exact
+          ) == 32'h1 << 31 && exact);
+    cyc += 8;
+    tw = cyc;
+    void'(write(REG_KILL_SESSION, 0));
+    cyc = tw;
+    check("KILL_SESSION read in the cycle of its clear is set", read(REG_KILL_SESSION, exact
+          ) == 32'h1 << 31 && exact);
+    check("KILL_SESSION read one cycle after its clear is clear", read(REG_KILL_SESSION, exact
+          ) == 0 && exact);
+    void'(write(REG_KILL_ACCOUNT, 0));
+    check("KILL_ACCOUNT read one cycle after its clear is clear", read(REG_KILL_ACCOUNT, exact
+          ) == 0 && exact);
+    cyc += 16;
+    model.walk_seen_idle(cyc);
+  endfunction
+
+  // TABLE_STATUS and TABLE_DATA by the write response of a state READ: busy from tw + 1, and the
+  // result from tb - 1 on. A refused READ leaves TABLE_DATA as it was.
+  function automatic void command_reads();
+    string complaint;
+    read_expect_t status[4];
+    read_expect_t data[4];
+    bit [1:0] response;
+    bit [31:0] value;
+    bit [31:0] care;
+    longint unsigned tw;
+    longint unsigned first;
+    longint unsigned answer;
+    row_image_t image;
+    bit exact;
+    cyc += 16;
+    image = table_read(TABLE_ACCOUNT_STATE, 30, 0, exact);
+    check("account state 30 reads exactly", exact);
+    void'(write(REG_TABLE_DATA, 32'hDEAD_0000));
+    cyc += 2;
+
+    // answered OKAY in the cycle after the second window
+    tw = cyc;
+    check("READ accepted", write(REG_TABLE_COMMAND, COMMAND_READ) == RESP_OKAY);
+    first  = model.config_cycle(tw);
+    answer = first + 8;
+    model.axil_read(tw, REG_TABLE_STATUS, status[0], response);
+    model.axil_read(tw, REG_TABLE_DATA, data[0], response);
+    model.axil_read(tw + 1, REG_TABLE_STATUS, status[1], response);
+    model.axil_read(tw + 1, REG_TABLE_DATA, data[1], response);
+    cyc = answer - 2;
+    model.axil_read(answer - 2, REG_TABLE_STATUS, status[2], response);
+    model.axil_read(answer - 2, REG_TABLE_DATA, data[2], response);
+    model.axil_read(answer - 1, REG_TABLE_STATUS, status[3], response);
+    model.axil_read(answer - 1, REG_TABLE_DATA, data[3], response);
+    cyc = answer;
+    check("READ answered", access_done(answer, RESP_OKAY, complaint));
+    model.read_result(status[0], tw, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_STATUS in the command's cycle is not busy", value == 0 && care == '1);
+    model.read_result(data[0], tw, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_DATA in the command's cycle is old", value == 32'hDEAD_0000 && care == '1);
+    model.read_result(status[1], tw + 1, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_STATUS from tw + 1 is busy", value == 32'h1 && care == '1);
+    model.read_result(data[1], tw + 1, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_DATA from tw + 1 is old", value == 32'hDEAD_0000 && care == '1);
+    model.read_result(status[2], answer - 2, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_STATUS at tb - 2 is busy", value == 32'h1 && care == '1);
+    model.read_result(data[2], answer - 2, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_DATA at tb - 2 is old", value == 32'hDEAD_0000 && care == '1);
+    model.read_result(status[3], answer - 1, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_STATUS at tb - 1 is done", value == 0 && care == '1);
+    model.read_result(data[3], answer - 1, 1'b1, answer, RESP_OKAY, value, care);
+    check("TABLE_DATA at tb - 1 holds the row", value == image[31:0] && care == '1);
+    model.read_result(status[3], answer - 1, 1'b0, 0, RESP_OKAY, value, care);
+    check("TABLE_STATUS is busy while no response shows", value == 32'h1 && care == '1);
+    cyc += 4;
+    check("READ judged", model.state_access_check(cyc, complaint));
+    check("TABLE_DATA later holds the row", read(REG_TABLE_DATA, exact) == image[31:0] && exact);
+
+    // refused behind a report in each of the 16 windows
+    void'(write(REG_TABLE_DATA, 32'hBEEF_0000));
+    cyc += 2;
+    tw = cyc;
+    check("READ accepted", write(REG_TABLE_COMMAND, COMMAND_READ) == RESP_OKAY);
+    first = model.config_cycle(tw);
+    for (int window = 0; window < 16; window++) begin
+      cyc = first + 4 * window + 1;
+      send_report("report holding the READ", REPORT_ACK, ORDER_NEW, S0, 60, 33, 64'hEA00 + window,
+                  0, 0, REASON_UNKNOWN_ORDER);
+    end
+    answer = first + 64;
+    model.axil_read(answer - 1, REG_TABLE_STATUS, status[0], response);
+    model.axil_read(answer - 1, REG_TABLE_DATA, data[0], response);
+    cyc = answer;
+    check("READ refused", access_done(answer, RESP_SLVERR, complaint));
+    model.read_result(status[0], answer - 1, 1'b1, answer, RESP_SLVERR, value, care);
+    check("TABLE_STATUS at tb - 1 shows the refusal", value == 32'h2 && care == '1);
+    model.read_result(data[0], answer - 1, 1'b1, answer, RESP_SLVERR, value, care);
+    check("TABLE_DATA at tb - 1 keeps its value", value == 32'hBEEF_0000 && care == '1);
+    cyc += 4;
+    check("refused READ judged", model.state_access_check(cyc, complaint));
+    check("TABLE_STATUS later shows the refusal", read(REG_TABLE_STATUS, exact) == 32'h2 && exact);
+  endfunction
+
+  // EPOCH and STATUS.open bank change from a read taken at B - 1, and STATUS.draining with them
+  // when the bank holds rows to drain.
+  function automatic void commit_reads();
+    bit exact;
+    bit [31:0] care;
+    bit [31:0] epoch;
+    bit [31:0] status;
+    bit [31:0] value;
+    longint unsigned tw;
+    longint unsigned boundary;
+    cyc += 300;
+    check("stage account 62", table_command(
+          TABLE_ACCOUNT, 62, 0, COMMAND_STAGE, plain_account(3'd0, BIG[95:0])) == RESP_OKAY);
+    check("stage account 63", table_command(
+          TABLE_ACCOUNT, 63, 0, COMMAND_STAGE, plain_account(3'd0, BIG[95:0])) == RESP_OKAY);
+    epoch  = read(REG_EPOCH, exact);
+    status = read_masked(REG_STATUS, care);
+    check("STATUS after a kill fixes every bit but walking", care == ~(32'h1 << STATUS_WALKING));
+    cyc = at_phase(1);
+    tw  = cyc;
+    check("COMMIT at phase 1", write(REG_COMMIT, 1) == RESP_OKAY);
+    boundary = model.config_cycle(tw + 1);
+    check("boundary is the first phase-0 cycle from tw + 2", boundary == tw + 3);
+    cyc = boundary - 2;
+    check("EPOCH at B - 2 is old", read(REG_EPOCH, exact) == epoch && exact);
+    cyc   = boundary - 2;
+    value = read_masked(REG_STATUS, care);
+    check("STATUS at B - 2 is old",
+          (value & care) == (status & care) && care[STATUS_OPEN_BANK] && care[STATUS_DRAINING]);
+    check("EPOCH at B - 1 is new", read(REG_EPOCH, exact) == epoch + 1 && exact);
+    cyc = boundary - 1;
+    value = read_masked(REG_STATUS, care);
+    status[STATUS_OPEN_BANK] = !status[STATUS_OPEN_BANK];
+    status[STATUS_DRAINING] = 1'b1;
+    check("STATUS at B - 1 shows the new bank and its drain",
+          (value & care) == (status & care) && care[STATUS_OPEN_BANK] && care[STATUS_DRAINING]);
   endfunction
 
   initial begin
@@ -1687,6 +1872,9 @@ module erd_model_selftest;
     refused_write_kept();
     write_visits();
     write_over_reports();
+    kill_reads();
+    command_reads();
+    commit_reads();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);

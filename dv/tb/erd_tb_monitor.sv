@@ -191,15 +191,15 @@ module erd_tb_monitor
         // AXI4-LITE READ
         if (s_axil_arvalid && s_axil_arready) begin
           axil_expect_t expect_read;
-          bit [31:0] data;
+          erd_model_pkg::read_expect_t read;
           bit [1:0] resp;
-          bit exact;
-          model.axil_read(cycle, s_axil_araddr, data, resp, exact);
+          model.axil_read(cycle, s_axil_araddr, read, resp);
           expect_read.cycle = cycle;
           expect_read.addr = s_axil_araddr;
-          expect_read.data = data;
+          expect_read.data = read.data;
           expect_read.resp = resp;
-          expect_read.exact = exact;
+          expect_read.exact = read.care == '1 && !read.after_command;
+          expect_read.read = read;
           expect_read.walk_due = model.walk_due(cycle);
           read_expect_q.push_back(expect_read);
         end

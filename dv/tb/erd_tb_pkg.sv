@@ -64,6 +64,7 @@ package erd_tb_pkg;
     bit exact;
     bit settles;  // a state-table command, settled by the model at its response
     bit walk_due;  // a STATUS read that must show a walk
+    erd_model_pkg::read_expect_t read;
   } axil_expect_t;
 
   axil_expect_t write_expect_q[$];

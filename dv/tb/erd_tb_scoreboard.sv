@@ -108,6 +108,8 @@ module erd_tb_scoreboard
     cancel_place_known = 1'b0;
     client_cancel_cycle.delete();
     response_shown = 1'b0;
+    response_cycle.delete();
+    response_value.delete();
     walk_low_seen = 1'b0;
     walk_low_accepted = 0;
     order_heads.delete();
@@ -688,8 +690,27 @@ module erd_tb_scoreboard
   endfunction
 
   // AXI4-LITE RESPONSES
+  localparam int unsigned RESPONSES_KEPT = 16;
   longint unsigned response_since;  // first cycle of the pending write response
   bit response_shown;
+  longint unsigned response_cycle[longint unsigned];  // first cycle of a response, by write cycle
+  logic [1:0] response_value[longint unsigned];
+
+  // A register read after a table command returns by the command's write response, which may
+  // come after the read is taken.
+  function automatic void check_read_data(axil_expect_t expected);
+    longint unsigned command = expected.read.command_accepted;
+    bit shown = response_cycle.exists(command);
+    logic [31:0] data;
+    logic [31:0] care;
+    model.read_result(expected.read, expected.cycle, shown, shown ? response_cycle[command] : 0,
+                      shown ? response_value[command] : RESP_OKAY, data, care);
+    if ((s_axil_rdata & care) !== (data & care))
+      tb_error(
+          $sformatf(
+          "read %03h: %08h, expected %08h in the bits %08h", expected.addr, s_axil_rdata, data, care
+          ));
+  endfunction
 
   function automatic void watch_axil();
     string complaint;
@@ -697,6 +718,16 @@ module erd_tb_scoreboard
     if (s_axil_bvalid && !response_shown) begin
       response_since = cycle;
       response_shown = 1'b1;
+      if (write_expect_q.size() != 0) begin
+        longint unsigned oldest;
+        response_cycle[write_expect_q[0].cycle] = cycle;
+        response_value[write_expect_q[0].cycle] = s_axil_bresp;
+        if (response_cycle.size() > RESPONSES_KEPT) begin
+          void'(response_cycle.first(oldest));
+          response_cycle.delete(oldest);
+          response_value.delete(oldest);
+        end
+      end
     end
     if (s_axil_bvalid && s_axil_bready) begin
       response_shown = 1'b0;
@@ -728,13 +759,7 @@ module erd_tb_scoreboard
                    s_axil_rresp,
                    read_expect_q[0].resp
                    ));
-        else if (read_expect_q[0].exact && s_axil_rdata !== read_expect_q[0].data)
-          tb_error($sformatf(
-                   "read %03h: %08h, expected %08h",
-                   read_expect_q[0].addr,
-                   s_axil_rdata,
-                   read_expect_q[0].data
-                   ));
+        else check_read_data(read_expect_q[0]);
         if (s_axil_rresp === RESP_OKAY) check_status_read(read_expect_q[0]);
         void'(read_expect_q.pop_front());
       end
