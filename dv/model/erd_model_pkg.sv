@@ -129,6 +129,17 @@ package erd_model_pkg;
     int unsigned wraps;  // returns through set 0 of the walk up to this gate cancel
   } wrap_need_t;
 
+  // A state-table command answered and waiting to be judged.
+  typedef struct {
+    longint unsigned call;
+    longint unsigned accepted;
+    longint unsigned answered;
+    bit [1:0] response;
+    bit rearms;
+    bit candidates;  // a READ whose place in the sequence is still wanted
+    string complaint;  // found when the next command placed it
+  } access_answer_t;
+
   // INTERNAL RECORDS
   typedef enum int {
     CHANGE_ENABLE,
@@ -498,6 +509,7 @@ package erd_model_pkg;
     protected cancel_key_t access_mark_key;
     protected bit access_mark_existed;
     protected gate_cancel_t access_mark_before;
+    protected access_answer_t answers_held[$];  // answered before the next command, judged later
     protected longint unsigned report_cycles[$];
     protected longint unsigned history_arrival[$];
     protected erd_model_state history_state[$];
@@ -604,6 +616,7 @@ package erd_model_pkg;
       relap_known = 1'b0;
       access_open = 1'b0;
       access_answered = 1'b0;
+      answers_held.delete();
       report_cycles.delete();
       read_candidates.delete();
       read_candidate_care.delete();
@@ -1060,23 +1073,44 @@ package erd_model_pkg;
 
     // Judges the response once every window begun before it has ended. The slot is the first idle
     // window k, walk or not, and the response comes by the cycle after window k + 5. SLVERR comes
-    // in the cycle after the 16th window, and only when none of the 16 was idle.
+    // in the cycle after the 16th window, and only when none of the 16 was idle. A command answered
+    // before the next one was accepted waits for its judgement in answers_held.
     function bit state_access_check(longint unsigned cycle, output string complaint);
       complaint = "";
+      while (answers_held.size() != 0 && cycle >= answers_held[0].answered + WINDOW_CYCLES) begin
+        access_answer_t answer = answers_held.pop_front();
+        complaint = answer.complaint;
+        if (complaint == "") void'(judge_access(answer, cycle, 1'b0, complaint));
+        if (complaint != "") return 1'b0;
+      end
       if (!access_answered || cycle < access_answer_cycle + WINDOW_CYCLES) return 1'b1;
-      return judge_access(cycle, complaint);
+      access_answered = 1'b0;
+      return judge_access(open_answer(access_is_read), cycle, 1'b1, complaint);
     endfunction
 
-    protected function bit judge_access(longint unsigned cycle, output string complaint);
-      longint unsigned first = config_cycle(access_accepted);
+    protected function access_answer_t open_answer(bit candidates);
+      access_answer_t answer;
+      answer.call = access_call;
+      answer.accepted = access_accepted;
+      answer.answered = access_answer_cycle;
+      answer.response = access_answer;
+      answer.rearms = access_rearms;
+      answer.candidates = candidates;
+      answer.complaint = "";
+      return answer;
+    endfunction
+
+    // With `place` clear, only the response is judged, and the slot was placed before.
+    protected function bit judge_access(access_answer_t answer, longint unsigned cycle, bit place,
+                                        output string complaint);
+      longint unsigned first = config_cycle(answer.accepted);
       longint unsigned refusal = first + WINDOW_CYCLES * ACCESS_WAIT_WINDOWS;
       longint unsigned taken = 0;
       int idle_window = -1;
       complaint = "";
-      access_answered = 1'b0;
       for (int window = 0; window < int'(ACCESS_WAIT_WINDOWS); window++) begin
         longint unsigned start = first + WINDOW_CYCLES * longint'(window);
-        if (start >= access_answer_cycle) break;
+        if (start >= answer.answered) break;
         if (!report_between(start, start + 3, cycle)) begin
           taken = start;
           idle_window = window;
@@ -1084,18 +1118,18 @@ package erd_model_pkg;
         end
       end
 
-      if (access_answer == RESP_SLVERR) begin
+      if (answer.response == RESP_SLVERR) begin
         if (idle_window >= 0)
           complaint = $sformatf(
               "state-table command accepted at %0d refused, but window %0d after it had no report",
-              access_accepted,
+              answer.accepted,
               idle_window + 1
           );
-        else if (access_answer_cycle != refusal)
+        else if (answer.answered != refusal)
           complaint = $sformatf(
               "state-table command accepted at %0d refused at %0d, expected at %0d",
-              access_accepted,
-              access_answer_cycle,
+              answer.accepted,
+              answer.answered,
               refusal
           );
         return complaint == "";
@@ -1104,34 +1138,36 @@ package erd_model_pkg;
       if (idle_window < 0) begin
         complaint = $sformatf(
             "state-table command accepted at %0d answered OKAY at %0d, but no window of the %0d after it was idle before that",
-            access_accepted,
-            access_answer_cycle,
+            answer.accepted,
+            answer.answered,
             ACCESS_WAIT_WINDOWS
         );
         return 1'b0;
       end
-      command_slots.push_back(taken);
-      if (access_rearms && taken > relap_cycle) relap_cycle = taken;
+      if (place) command_slots.push_back(taken);
+      if (place && answer.rearms && taken > relap_cycle) relap_cycle = taken;
       foreach (lap_grants[i]) begin
-        if (lap_grants[i].write && lap_grants[i].number == access_call) begin
+        if (place && lap_grants[i].write && lap_grants[i].number == answer.call) begin
           lap_grants[i].known = 1'b1;
           lap_grants[i].cycle = taken + WINDOW_CYCLES;
         end
       end
-      if (access_answer_cycle > taken + 6 * WINDOW_CYCLES) begin
+      if (answer.answered > taken + 6 * WINDOW_CYCLES) begin
         complaint = $sformatf(
             "state-table command accepted at %0d took window %0d at %0d but was answered at %0d, after %0d",
-            access_accepted,
+            answer.accepted,
             idle_window + 1,
             taken,
-            access_answer_cycle,
+            answer.answered,
             taken + 6 * WINDOW_CYCLES
         );
         return 1'b0;
       end
-      if (access_is_read) collect_candidates(taken - WINDOW_CYCLES, taken + WINDOW_CYCLES);
+      if (!place) return 1'b1;
+
+      if (answer.candidates) collect_candidates(taken - WINDOW_CYCLES, taken + WINDOW_CYCLES);
       foreach (write_doubts[i]) begin
-        if (write_doubts[i].number == access_call) begin
+        if (write_doubts[i].number == answer.call) begin
           write_doubts[i].slot_known = 1'b1;
           write_doubts[i].slot_cycle = taken + WINDOW_CYCLES - 1;
         end
@@ -3223,11 +3259,13 @@ package erd_model_pkg;
       if (replaying && !(access_open && access_accepted == cycle)) return;
 
       // Place the last command's slot before its record is reused. Its windows ended before its
-      // response, so the reports seen so far are enough. Its response timing is left unchecked
-      // here, as it was when the next command came this early.
+      // response, so the reports seen so far place it. A report may still come in a window that
+      // began before the response, so the response is judged again once those windows have ended.
       if (!replaying && access_answered) begin
-        string complaint;
-        void'(judge_access(cycle, complaint));
+        access_answer_t answer = open_answer(1'b0);
+        void'(judge_access(answer, cycle, 1'b1, answer.complaint));
+        answers_held.push_back(answer);
+        access_answered = 1'b0;
       end
       if (!replaying) last_write_settles = 1'b1;
       access_call = this_call();
@@ -3462,14 +3500,20 @@ package erd_model_pkg;
 
     protected function void note_event(longint unsigned arrival);
       longint unsigned horizon;
+      bit judging;
+      longint unsigned judged_from;
       if (replaying) return;
       horizon = call_cycle > HISTORY_CYCLES ? call_cycle - HISTORY_CYCLES : 0;
       if (access_open || access_answered) begin
         if (access_accepted < horizon + 2 * WINDOW_CYCLES)
           horizon = access_accepted > 2 * WINDOW_CYCLES ? access_accepted - 2 * WINDOW_CYCLES : 0;
       end
+
+      // Reports of the windows of every command still to be judged
+      judging = access_open || access_answered || answers_held.size() != 0;
+      judged_from = answers_held.size() != 0 ? answers_held[0].accepted : access_accepted;
       while (report_cycles.size() > 0 && report_cycles[0] + HISTORY_CYCLES < call_cycle &&
-             !((access_open || access_answered) && report_cycles[0] >= access_accepted))
+             !(judging && report_cycles[0] >= judged_from))
       void'(report_cycles.pop_front());
       if (!keep_history) return;
       history_arrival.push_back(arrival);

@@ -149,6 +149,16 @@ module erd_model_selftest;
     return model.state_access_done(answered, response, complaint);
   endfunction
 
+  // The scenarios below refuse a command with idle windows to test its undo. The refusal itself
+  // is judged wrong once those windows have ended.
+  function automatic bit refuse_now(longint unsigned answered, output string complaint);
+    string judgement;
+    bit settled = access_done(answered, RESP_SLVERR, complaint);
+    check("a refusal with an idle window is judged wrong", !model.state_access_check(
+          answered + 4, judgement) && judgement != "");
+    return settled;
+  endfunction
+
   // Exact when every bit is fixed.
   function automatic bit [31:0] read_masked(bit [11:0] address, output bit [31:0] care);
     read_expect_t expected;
@@ -1353,7 +1363,7 @@ module erd_model_selftest;
     write_unmarked("write back in set 1 refused later", ids[4], 1'b0);
     check("set 1 is marked for the WRITE", cancel_counts(ids[4], 3, 3) && marked(ids[4]));
     cyc += 8;
-    check("the WRITE is refused", access_done(cyc, RESP_SLVERR, complaint));
+    check("the WRITE is refused", refuse_now(cyc, complaint));
     check("set 1 keeps its two cancels", cancel_counts(ids[4], 2, 2) && marked(ids[4]));
 
     // A kill while a WRITE waits may meet the old row first
@@ -1430,7 +1440,7 @@ module erd_model_selftest;
     start_write(40, state_row(96'd77));
     t0 = at_phase(0);
     send(t0, ORDER_NEW, 0, S0, 12, 33, 64'h3100, 100, 1, tod_at(t0));
-    check("WRITE refused after the order", access_done(cyc, RESP_SLVERR, complaint));
+    check("WRITE refused after the order", refuse_now(cyc, complaint));
     cyc = t0 + 3;
     check("COMMIT before the order's configuration read", write(REG_COMMIT, 1) == RESP_OKAY);
     expect_order("order while disabled", t0, 1'b0, REASON_GATE_DISABLED);
@@ -1447,8 +1457,7 @@ module erd_model_selftest;
     check("cancel of the open mark waits on the gate", model.verdict_q.size() == 1 &&
           !model.verdict_q[0].exact && model.verdict_q[0].reason == REASON_CANCEL_PENDING);
     cyc += 8;
-    check("WRITE refused while the mark is open", access_done(
-          cyc, RESP_SLVERR, complaint));
+    check("WRITE refused while the mark is open", refuse_now(cyc, complaint));
     cyc = t0 + 32;
     check("the gate accepts the cancel", model.settle_open_verdict(cyc, 1'b1, REASON_NONE));
     expect_order("cancel taken unmarked", t0, 1'b1, REASON_NONE);
@@ -1556,8 +1565,7 @@ module erd_model_selftest;
     check("cancel of set 12", gate_cancel_ordered(23, ids[3]));
     write_unmarked("write back in set 1 refused later", ids[4], 1'b0);
     cyc += 8;
-    check("refused with no return through set 0", access_done(
-          cyc, RESP_SLVERR, complaint));
+    check("refused with no return through set 0", refuse_now(cyc, complaint));
     check("so set 1 may not come back", !model.gate_cancel_in_order(
           cancel_beat(0, S0, 23, 33, ids[4]), set, previous));
     cyc += 300;
@@ -1568,8 +1576,7 @@ module erd_model_selftest;
     write_unmarked("write back in set 2 refused after its return", ids[8], 1'b0);
     check("the WRITE's lap lets set 2 come back", gate_cancel_ordered(26, ids[8]));
     cyc += 8;
-    check("the refusal finds the return on its lap", !access_done(
-          cyc, RESP_SLVERR, complaint));
+    check("the refusal finds the return on its lap", !refuse_now(cyc, complaint));
 
     // Visits sample the kill bits 10 and 12 cycles after their slot
     kill_account(24, 1'b1);
@@ -1839,6 +1846,79 @@ module erd_model_selftest;
           (value & care) == (status & care) && care[STATUS_OPEN_BANK] && care[STATUS_DRAINING]);
   endfunction
 
+  // A command answered before the next one was accepted is judged once its windows have ended:
+  // late, answered before a report of its slot's window, or in time.
+  function automatic void early_command_judged();
+    string complaint;
+    longint unsigned tw;
+    longint unsigned first;
+    longint unsigned answer;
+    cyc += 300;
+    void'(write(REG_TABLE_SELECT, TABLE_ACCOUNT_STATE));
+    void'(write(REG_TABLE_ROW, 30));
+
+    // one cycle past the bound
+    tw = cyc;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    first = model.config_cycle(tw);
+    answer = first + 6 * 4 + 1;
+    cyc = answer;
+    check("late READ settles", access_done(answer, RESP_OKAY, complaint));
+    cyc = answer + 1;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    check("late READ not judged before its windows end", model.state_access_check(
+          answer + 3, complaint));
+    check("late READ judged late although the next command came at once", !model.state_access_check(
+          answer + 4, complaint) && complaint != "");
+    first = model.config_cycle(answer + 1);
+    cyc   = first + 8;
+    check("next READ settles", access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("next READ judged", model.state_access_check(cyc, complaint));
+
+    // answered inside the second window, whose report comes after the next command
+    cyc += 8;
+    tw = cyc;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    first = model.config_cycle(tw);
+    cyc   = first + 1;
+    send_report("report in the first window", REPORT_ACK, ORDER_NEW, S0, 60, 33, 64'hEB00, 0, 0,
+                REASON_UNKNOWN_ORDER);
+    answer = first + 5;
+    cyc = answer;
+    check("early READ settles", access_done(answer, RESP_OKAY, complaint));
+    cyc = answer + 1;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    cyc = first + 7;
+    send_report("report at the end of the second window", REPORT_ACK, ORDER_NEW, S0, 60, 33,
+                64'hEB01, 0, 0, REASON_UNKNOWN_ORDER);
+    check("READ answered before its slot is judged so", !model.state_access_check(
+          answer + 4, complaint) && complaint != "");
+    first = model.config_cycle(answer + 1);
+    cyc   = first + 8;
+    check("next READ settles", access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("next READ judged", model.state_access_check(cyc, complaint));
+
+    // in time
+    cyc += 8;
+    tw = cyc;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    first = model.config_cycle(tw);
+    answer = first + 8;
+    cyc = answer;
+    check("READ in time settles", access_done(answer, RESP_OKAY, complaint));
+    cyc = answer + 1;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    check("READ in time judged although the next command came at once", model.state_access_check(
+          answer + 4, complaint));
+    first = model.config_cycle(answer + 1);
+    cyc   = first + 8;
+    check("next READ settles", access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("next READ judged", model.state_access_check(cyc, complaint));
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -1875,6 +1955,7 @@ module erd_model_selftest;
     kill_reads();
     command_reads();
     commit_reads();
+    early_command_judged();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
