@@ -1165,7 +1165,9 @@ package erd_model_pkg;
       end
       if (!place) return 1'b1;
 
-      if (answer.candidates) collect_candidates(taken - WINDOW_CYCLES, taken + WINDOW_CYCLES);
+      // The READ comes after every event of the windows before its slot, and its order against
+      // an order of its own window is free.
+      if (answer.candidates) collect_candidates(taken, taken + WINDOW_CYCLES);
       foreach (write_doubts[i]) begin
         if (write_doubts[i].number == answer.call) begin
           write_doubts[i].slot_known = 1'b1;

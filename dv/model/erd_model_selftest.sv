@@ -1919,6 +1919,39 @@ module erd_model_selftest;
     check("next READ judged", model.state_access_check(cyc, complaint));
   endfunction
 
+  // A READ is placed after every event of the windows before its slot. Account 30 holds an order of
+  // 10 at 100, so a fill of 2 moves 200 from its open to its executed notional.
+  function automatic void read_place();
+    string complaint;
+    bit exact;
+    longint unsigned tw;
+    longint unsigned first;
+    row_image_t unfilled;
+    row_image_t filled;
+    bit [63:0] id = id_in_set(S1, 15, 64'h6000);
+    cyc += 100;
+    model.start_history();
+    unfilled = table_read(TABLE_ACCOUNT_STATE, 30, 0, exact);
+    check("account state 30 before the fill", exact);
+    filled = unfilled;
+    filled[95:0] = unfilled[95:0] - 96'd200;
+    filled[191:96] = unfilled[191:96] + 96'd200;
+    cyc += 8;
+    tw = cyc;
+    void'(write(REG_TABLE_COMMAND, COMMAND_READ));
+    first = model.config_cycle(tw);
+    cyc   = first + 1;
+    send_report("fill in the first window", REPORT_PARTIAL_FILL, ORDER_NEW, S1, 30, 33, id, 100, 2,
+                REASON_NONE);
+    cyc = first + 16;
+    check("READ behind the fill settles", access_done(cyc, RESP_OKAY, complaint));
+    cyc += 4;
+    check("READ takes the second window", model.state_access_check(cyc, complaint
+          ) && model.command_slots[$] == first + 4);
+    check("READ shows the fill of the window before its slot", model.state_read_matches(filled));
+    check("READ cannot show the row before that fill", !model.state_read_matches(unfilled));
+  endfunction
+
   initial begin
     // The hand-computed set indices and row limits are those of the test build.
     if (OPEN_SETS != 16 || POSITION_SETS != 16 || ACCOUNTS != 64) begin
@@ -1956,6 +1989,7 @@ module erd_model_selftest;
     command_reads();
     commit_reads();
     early_command_judged();
+    read_place();
     check("model invariants held", model.invariant_errors == 0);
     check("every verdict was checked", model.verdict_q.size() == 0);
     $display("model: %0d passed, %0d failed", passed, failed);
