@@ -3606,11 +3606,11 @@ package erd_model_pkg;
         data[STATUS_DRAINING]  = drain == DRAIN_BUSY;
         // Bit 3 is the index of the open bank, which swaps at every commit boundary.
         data[STATUS_OPEN_BANK] = st.open_bank_index ^ commits_by(next) [0];
-        // The end of init is seen only when the streams open. STATUS.walking is judged by the
-        // scoreboard once any kill has been set.
-        care[STATUS_INIT_DONE] = st.init_done;
+        // STATUS.walking is judged by the scoreboard once any kill has been set. The end of init
+        // is seen only when the streams open, so STATUS is left open until then.
         care[STATUS_DRAINING]  = drain != DRAIN_UNKNOWN;
         care[STATUS_WALKING]   = !st.any_kill;
+        if (!st.init_done) care = '0;
       end else if (word == REG_EPOCH) begin
         data = st.epoch + commits_by(next);
       end else if (word == REG_KILL_GLOBAL) begin
