@@ -336,8 +336,6 @@ package erd_model_pkg;
     bit pin_fall_seen;
     longint unsigned pin_rise;
     longint unsigned pin_fall;
-    bit kill_change_seen;
-    longint unsigned last_kill_effective;
     bit [31:0] kill_account_index;
     longint unsigned register_write[bit [11:0]];
     bit [31:0] register_before[bit [11:0]];  // read value in the cycle of the last write
@@ -360,9 +358,6 @@ package erd_model_pkg;
     bit drain_known;
     longint unsigned drain_boundary;
     int unsigned drain_rows;
-    bit commit_seen;
-    longint unsigned last_commit_accepted;
-    longint unsigned last_commit_boundary;
 
     // REFERENCE PRICE FEED
     ref_row_t feed_row[int unsigned];
@@ -1526,10 +1521,6 @@ package erd_model_pkg;
           else st.kill_account.delete(change.index);
         end
       endcase
-      if (change.kind != CHANGE_ENABLE) begin
-        st.kill_change_seen = 1'b1;
-        st.last_kill_effective = change.effective;
-      end
     endfunction
 
     // The previous active bank has drained by now, because a COMMIT is refused while it drains.
@@ -3052,9 +3043,6 @@ package erd_model_pkg;
       st.register_write[REG_COMMIT] = cycle;
       st.pending.push_back(make_commit(cycle));
       st.open_bank.delete();
-      st.commit_seen = 1'b1;
-      st.last_commit_accepted = cycle;
-      st.last_commit_boundary = config_cycle(cycle + 1);
       return RESP_OKAY;
     endfunction
 
