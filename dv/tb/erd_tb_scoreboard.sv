@@ -693,7 +693,7 @@ module erd_tb_scoreboard
   localparam int unsigned RESPONSES_KEPT = 16;
   longint unsigned response_since;  // first cycle of the pending write response
   bit response_shown;
-  longint unsigned response_cycle[longint unsigned];  // first cycle of a response, by write cycle
+  longint unsigned response_cycle[longint unsigned];  // of a table command, by its write cycle
   logic [1:0] response_value[longint unsigned];
 
   // A register read after a table command returns by the command's write response, which may
@@ -718,7 +718,8 @@ module erd_tb_scoreboard
     if (s_axil_bvalid && !response_shown) begin
       response_since = cycle;
       response_shown = 1'b1;
-      if (write_expect_q.size() != 0) begin
+      if (write_expect_q.size() != 0 && {write_expect_q[0].addr[REG_ADDR_WIDTH-1:2], 2'b00} ==
+          REG_TABLE_COMMAND) begin
         longint unsigned oldest;
         response_cycle[write_expect_q[0].cycle] = cycle;
         response_value[write_expect_q[0].cycle] = s_axil_bresp;
