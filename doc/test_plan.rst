@@ -542,9 +542,13 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_walk_end_after_gate_cancel
    * - S16
      - Registers and counters, refused commands with SLVERR, AXI4-Lite ready and hold rules
-       (scoreboard, every test)
+       (scoreboard, every test). A read that meets a write returns the register of the cycle
+       after the read: the new kill bits from one cycle after the write, TABLE_DATA and
+       TABLE_STATUS (busy included) by the table command's write response, and EPOCH,
+       STATUS.open bank and STATUS.draining from one cycle before the commit boundary (model,
+       every test)
      - smoke (final checks), commit, max_age_readback, register_readback, axil_strobes,
-       register_map_traffic, read_meets_write
+       register_map_traffic, read_meets_write, control_skew
      - cover_write_refused
    * - S17
      - Shadow commit at a window boundary for orders and reports (a report's multiplier from the
@@ -562,8 +566,9 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
      - State-table commands: the first idle report slot of the 16 windows after acceptance, a
        response by the cycle after the fifth window past it, SLVERR with TABLE_STATUS.error and no
        change in the cycle after the 16th, reports never slowed, and a READ value the row held
-       where the access was placed, ahead of a walker visit. A WRITE replaces the whole row after
-       every report of the windows before its slot
+       where the access was placed, after every event of the windows before its slot and ahead of
+       a walker visit. A WRITE replaces the whole row after every report of the windows before its
+       slot. A command that the next command follows within four cycles is judged like any other
      - access_bound, state_read_traffic, state_write_traffic, commit, walk_access,
        refused_write_commit, state_rmw_overwrite
      - cover_access_with_order, cover_access_waited, cover_access_last_window,

@@ -287,8 +287,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   because a visit that marks nothing shows at no port (walk_write_passed checks that count). A
   return through set 0 that needs a WRITE's lap is checked against the WRITE's slot once the gate
   cancel's audit record gives its visit, and only against the WRITE's acceptance when that record
-  is dropped. The model places the report slot of a state-table command that the next command
-  follows within four cycles, but does not judge that command's response time.
+  is dropped. A state-table command that the next command follows within four cycles is placed
+  when that command is accepted and judged against the response bound, like any other, once the
+  windows begun before its response have ended.
 - Once the audit sink has held a beat, the scoreboard matches audit records by search and accepts a
   gap flag with no record missing, so random traffic under audit backpressure is checked for the
   order and content of the records and the AUDIT_DROPS total, but not for whether each drop found
@@ -300,13 +301,19 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
-- The reference model checks a read that meets a write of the same register exactly for the
-  registers that a write sets directly (CONTROL, the kill index, TABLE_SELECT, TABLE_ROW,
-  REF_MAX_AGE, SESSION_CONFIG and TABLE_DATA). A read of a kill bit one cycle after its write, of
-  TABLE_DATA or TABLE_STATUS within two cycles of a table command, and of EPOCH or STATUS near a
-  commit boundary is still not checked by the model, although read_meets_write checks the kill
-  bits itself. The model does not model TABLE_STATUS.busy, and a counter read during traffic is
-  checked only for never going back and for not passing the orders and reports taken.
+- The reference model checks a register read that meets a write by the register timing of
+  doc/interface.rst. A directly written register or a kill bit reads new from one cycle after the
+  write, TABLE_DATA and TABLE_STATUS (busy included) follow the write response of the table command
+  before the read, and EPOCH, STATUS.open bank and STATUS.draining change from a read taken one
+  cycle before the commit boundary. A few bits are still not checked. STATUS.draining is open while
+  the model cannot tell whether a drain has ended, which includes the first eight cycles from the
+  boundary of a COMMIT of an empty bank, because the specification does not say whether such a
+  COMMIT shows a drain. TABLE_STATUS.error is open after a refused COMMIT until the next table
+  command, because the specification does not say whether that refusal sets it. KILL_GLOBAL is open
+  in a read taken up to four cycles after the kill pin is first sampled high, STATUS before init is
+  done, and STATUS.walking once a kill has been set (the scoreboard judges that bit itself). A
+  counter read during traffic is checked only for never going back and for not passing the orders
+  and reports taken.
 - A walker visit takes only an idle report slot, so a report in every window stops a walk. It makes
   no new gate cancel and does not end for as long as the reports last, and its bound counts from the
   last window that held a report (doc/interface.rst, Kill). walk_report_starved checks this, and
