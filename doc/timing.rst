@@ -1027,6 +1027,62 @@ regenerated on commit 915bd8f (see Accept images of the report lane below), whic
      - 0
      - 1:36:05
      - 4.3 GB
+   * - ``erd_order_images``
+     - 95b009e
+     - all steps
+     - 29,248
+     - 0
+     - 0
+     - 7.4%
+     - 118.8
+     - 0.0
+     - 75.9
+     - 0
+     - 0
+     - 0:31:52
+     - 9.3 GB
+   * - ``erd_report_proc``
+     - 95b009e
+     - all steps
+     - 22,425
+     - 1,305
+     - 0
+     - 21.5%
+     - 148.6
+     - 0.0
+     - 25.6
+     - 0
+     - 0
+     - 0:22:19
+     - 9.1 GB
+   * - ``erd_credit_check``
+     - 95b009e
+     - all steps
+     - 54,254
+     - 0
+     - 0
+     - 21.4%
+     - 108.9
+     - 0.0
+     - 130.6
+     - 0
+     - 0
+     - 0:27:20
+     - 9.5 GB
+   * - ``erd_notional_mul``
+     - 95b009e
+     - all steps
+     - 55,022
+     - 3,375
+     - 0
+     - 20.3%
+     - 522.2
+     - 0.0
+     - 15.8
+     - 0
+     - 0
+     - 0:47:45
+     - 20.6 GB
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1136,6 +1192,32 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 1:37:19
      - 4.54 GB
+   * - ``erd_order_images``
+     - 95b009e
+     - 4
+     - 0:32:32
+     - 9.70 GB
+   * - ``erd_report_proc``
+     - 95b009e
+     - 4
+     - 0:23:01
+     - 9.54 GB
+   * - ``erd_credit_check``
+     - 95b009e
+     - 4
+     - 0:28:06
+     - 9.97 GB
+   * - ``erd_notional_mul``
+     - 95b009e
+     - 4
+     - 0:48:34
+     - 21.62 GB
+
+The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
+and test builds. ``erd_order_images`` meets on that commit, with the accept images built for every
+round decision in parallel and the order-table budgets of commit 915bd8f. ``erd_credit_check`` used
+the exposure budgets of commit a518104, which were those of ``syn/budget`` on that commit.
+``erd_notional_mul`` took 20.6 GB at its peak, most of the machine, so it must run alone.
 
 ``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
 net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
@@ -1644,16 +1726,13 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the 21 unit layout tops, ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``,
-  ``erd_exposure_update``, ``erd_order_resolve``, ``erd_order_apply`` and ``erd_position_check``
-  were laid out to the end. ``erd_order_reduce`` (last completed step the clock tree, at -237.3 ps
-  of setup slack at WC after detailed placement from ``rows[70]`` to ``first_entry[175]``) and
-  ``erd_ref_price`` were still running, and ``erd_report_proc`` was queued after them.
-  ``erd_order_images`` was laid out on commit 0007b71 and missed setup by 55.5 ps, and it has not
-  been laid out since its accept images were split by decision. The other ten tops (``erd_ingress``,
-  ``erd_regs``, ``erd_ref_tables``, ``erd_notional_mul``, ``erd_rate_kill``, ``erd_audit``,
-  ``erd_position_table``, ``erd_account_state``, ``erd_credit_check`` and ``erd_fwd_history``) were
-  not started.
+* Of the 21 unit layout tops, twelve were laid out to the end and meet every figure:
+  ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``, ``erd_exposure_update``,
+  ``erd_order_resolve``, ``erd_order_apply``, ``erd_position_check``, ``erd_order_reduce``,
+  ``erd_order_images``, ``erd_report_proc``, ``erd_credit_check`` and ``erd_notional_mul``. The runs
+  of ``erd_ref_price`` were stopped before the end, and eight tops were not started: ``erd_ingress``,
+  ``erd_regs``, ``erd_ref_tables``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
+  ``erd_account_state`` and ``erd_fwd_history``.
 * ``erd_check_eval`` has not been laid out with the split of ``expo_eval_flags_l3``. Its
   layout on the default delays predates the split.
 * Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out

@@ -140,7 +140,7 @@ layout tops, their sizes and the port budgets are described in [doc/timing.rst](
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the two-core .ci/run of commit 0007b71 these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), the combinational ones on their port budgets, and erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad) on the default 706 ps input delay of expo_eval_flags_l3, which it now takes from the exposure budget and has not been laid out with. erd_order_reduce and erd_ref_price were stopped before the end in earlier runs, and fourteen tops have not been laid out | make pnr TOP=module, make pnr-row |
+| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted, by 12 of the 21 tops: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad, on the default input delay of expo_eval_flags_l3), erd_order_reduce (+0.4 ps, +76.9 ps, commit 3c19b45), and erd_order_images (+118.8 ps, +75.9 ps), erd_report_proc (+148.6 ps, +25.6 ps), erd_credit_check (+108.9 ps, +130.6 ps) and erd_notional_mul (+522.2 ps, +15.8 ps), these four on commit 95b009e. erd_ref_price was stopped before the end, and eight tops have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
 Seven of the 21 layout tops have been laid out to the end, and all seven met every figure. Five of them were laid out on the current RTL and syn/, erd_position_check on a port budget that differs from the current one by at most 8.4 ps, and erd_check_eval before its input delay of expo_eval_flags_l3 came from the exposure budget.
@@ -169,18 +169,14 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   on a 24 GB machine. Its best run passed floorplan, macro placement, the power grid, the first
   global placement and pin placement, and was stopped in the main global placement (make pnr,
   doc/timing.rst).
-- Unit layouts are not finished. Of the 21 layout tops, erd_position_check (with its position
-  range logic), erd_exposure_update, erd_order_apply, erd_order_resolve, erd_exposure_figures,
-  erd_bucket_update and erd_check_eval met every figure (make pnr TOP=module, make pnr-row,
-  doc/timing.rst). erd_check_eval was laid out on the default input delay of expo_eval_flags_l3
-  and has not been laid out with its split from the exposure budget. Runs of erd_order_reduce (in
-  global routing, -237.3 ps after placement) and erd_ref_price (in detailed routing at about
-  11 GB) were stopped before the end in earlier rounds, and fourteen tops have not been laid out:
-  erd_ingress, erd_regs, erd_ref_tables, erd_notional_mul, erd_rate_kill, erd_audit,
-  erd_position_table, erd_account_state, erd_credit_check, erd_fwd_history, erd_report_proc,
-  erd_order_images, erd_order_reduce and erd_ref_price (the last two only partly). The logic of
-  erd_exposure and erd_order_table outside their sub-modules, and the RAM banks and slot mux of
-  erd_table_banks, are in no layout top yet.
+- Unit layouts are not finished. Of the 21 layout tops, twelve met every figure (make pnr
+  TOP=module, make pnr-row, doc/timing.rst). erd_check_eval was laid out on the default input delay
+  of expo_eval_flags_l3 and has not been laid out with its split from the exposure budget. Runs of
+  erd_ref_price (in detailed routing at about 11 GB) were stopped before the end, and eight tops
+  have not been laid out: erd_ingress, erd_regs, erd_ref_tables, erd_rate_kill, erd_audit,
+  erd_position_table, erd_account_state and erd_fwd_history. erd_notional_mul took 20.6 GB at its
+  peak. The logic of erd_exposure and erd_order_table outside their sub-modules, and the RAM banks
+  and slot mux of erd_table_banks, are in no layout top yet.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
   unit with the combinational tops kept as modules, not from the flow's netlist. The unit inputs are launched at the slowest clock-to-output
   delay among the unit's own flops, which does not see the load that the driving flop has in other
