@@ -134,8 +134,8 @@ layout tops, their sizes and the port budgets are described in [doc/timing.rst](
 | Egress backpressure | 16 beats taken before ingress ready drops | 16 beats (eight orders) taken with egress stalled, verdicts unmoved | make test (skid_backpressure) |
 | Kill | every order 4 or more cycles after a kill rejected | kill test passes for AXI4-Lite and pin at every level | make test (kill) |
 | Walk | a set with nothing to cancel costs one idle report window; STATUS.walking down by ts + 4V + 20 with no traffic | 16 empty sets at the test size: STATUS.walking read 0 between 77 and 85 cycles after the kill, against a bound of 84 (a STATUS read takes about five cycles); 34 visits with 10 gate cancels: down between 149 and 154 cycles, bound 156 | make test (walk_rate) |
-| Clock | 425 MHz (2,353 ps) at the slow corner | not met: worst slack -4,273.1 ps after synthesis at full size, at 195 endpoints, all in the position range sums of erd_position_check, where the synthesized netlist drives 260 loads from one INVx1; every other unit meets (commit b6be521). The last run before the position range logic met with +248.2 ps (commit e4532a7) | make synth |
-| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 683,359 cells, 77,089 flops and 739 macros, not met (commit b6be521) | make synth |
+| Clock | 425 MHz (2,353 ps) at the slow corner | met after synthesis at full size: worst slack +292.1 ps over 143,665 endpoints, in u_order_table, and u_exposure meets with +548.5 ps since each sum of the position range logic takes its own register copy of the round flags (commit 0a800d7). The run before that fix failed by -4,273.1 ps at 195 endpoints (commit b6be521) | make synth |
+| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 689,710 cells in the synthesis statistics, not met (commit 0a800d7). The run of commit b6be521 gave 683,359 cells, 77,089 flops and 739 macros | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the two-core .ci/run of commit 0007b71 these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
@@ -148,8 +148,8 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
 
 ## Known issues
 
-- The gate is larger than its first synthesis: 666,153 cells and 77,086 flops against 534,615 and
-  58,221 (make synth). Most of the growth is the replicated request stage of the RAM wrapper (about
+- The gate is larger than its first synthesis: 689,710 cells (commit 0a800d7) against 534,615
+  (make synth). Most of the growth is the replicated request stage of the RAM wrapper (about
   17,000 flops, 8,224 of them in the instrument table, whose 128 single-column macros need 32
   copies of every write-data bit), the loop's two-lane histories and the images it keeps for both
   outcomes of an order. Two passes at the area were made (the wrapper copies and the units outside
@@ -158,11 +158,6 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   to eight entries.
 - erd_ingress still passes whole lane records from stage to stage (w1 to w5), although each later
   stage is read for only some fields by its consumers.
-- make synth misses the clock at full size by 4,273.1 ps (commit b6be521). The position range
-  sums of erd_position_check take a gated copy of order_moves, which the flow's synthesis leaves on
-  one INVx1 with 260 loads and a second with 208, and the slew of those two stages is 3.7 ns of the
-  6.6 ns path. The same module laid out alone at 4,096 entries meets after the flow's buffering.
-  One register copy of order_moves per group of sums would fix it in the RTL, and has not been made.
 - make synth times setup at the slow corner only, before placement. Hold, the fast corner and
   wire delays are timed only in the unit layouts.
 - The whole gate at 4,096 entries (602,631 cells in the run of commit d1965cf) cannot be laid out
