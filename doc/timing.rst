@@ -516,6 +516,27 @@ We have not split these four paths. The flopped tops are flattened in the budget
 their pins are not seen there, and keeping them as modules would change the mapping from which
 every budget of the unit comes.
 
+No path between ``erd_regs`` and ``erd_ref_tables`` needs a budget, because every port between them
+has a flop on one side:
+
+* The request fields are register outputs of ``erd_regs``, except ``commit``, which is decided in
+  its phase-3 cycle. ``erd_ref_tables`` loads it straight into a flop, and resets the drain slot and
+  empties the bank that has just become open one cycle later. That bank has no tag left by then,
+  and nothing reads its count in that cycle.
+* The bank roles come from ``regs_tables_open_bank_q``, the low bit of the epoch, so both units
+  change them at the end of the commit cycle.
+* Every field of ``tables_regs_reply_q`` leaves from a flop. Done is registered one cycle ahead. The
+  read row is registered with done and lands in the data window of ``erd_regs`` one cycle later,
+  and a register read in that cycle takes it from the port. Draining is registered for both
+  outcomes of a commit in the cycle before, and ``erd_regs`` picks one with its own copy of that
+  commit.
+
+The bound checker of ``erd_ref_tables`` asserts in every cycle that the registered draining and
+done equal those of the drainer and the command (``draining_exact_a``, ``done_exact_a``), and that
+the bank emptied late holds no tag (``open_bank_empty_after_commit_a``). The read row of
+``erd_ref_price`` (``price_regs_response``) is loaded into a flop at the port of ``erd_regs`` in
+every cycle, and it lands in the data window in the same way as a table row.
+
 Size at 4,096 entries
 ---------------------
 

@@ -133,7 +133,8 @@ module erd_gate
 
   // CLUSTER-INTERNAL
   table_request_t regs_tables_request;
-  table_response_t tables_regs_response;
+  logic regs_tables_open_bank_q;
+  table_reply_t tables_regs_reply_q;
   price_response_t price_regs_response;
   static_products_t mul_eval_checks_w4;
 
@@ -284,7 +285,8 @@ module erd_gate
       .regs_audit_counter_index (regs_audit_counter_index),
       .audit_regs_counter_value (audit_regs_counter_value),
       .regs_tables_request      (regs_tables_request),
-      .tables_regs_response     (tables_regs_response),
+      .regs_tables_open_bank_q  (regs_tables_open_bank_q),
+      .tables_regs_reply_q      (tables_regs_reply_q),
       .price_regs_response      (price_regs_response)
   );
 
@@ -296,7 +298,8 @@ module erd_gate
       .regs_all_init_active_q         (regs_all_init_active_q),
       .regs_all_init_row_q            (regs_all_init_row_q),
       .regs_tables_request            (regs_tables_request),
-      .tables_regs_response           (tables_regs_response),
+      .regs_tables_open_bank_q        (regs_tables_open_bank_q),
+      .tables_regs_reply_q            (tables_regs_reply_q),
       .tables_all_order_instrument_w2 (tables_all_order_instrument_w2),
       .tables_all_order_account_w2    (tables_all_order_account_w2),
       .tables_all_report_instrument_w2(tables_all_report_instrument_w2)

@@ -340,6 +340,8 @@ package erd_pkg;
   localparam int unsigned INSTRUMENT_ROW_WIDTH = $bits(instrument_row_t);
   localparam int unsigned ACCOUNT_ROW_WIDTH = $bits(account_row_t);
   localparam int unsigned REF_ROW_WIDTH = $bits(ref_row_t);
+  localparam int unsigned CONFIG_ROW_WIDTH =
+      INSTRUMENT_ROW_WIDTH > ACCOUNT_ROW_WIDTH ? INSTRUMENT_ROW_WIDTH : ACCOUNT_ROW_WIDTH;
   localparam int unsigned ORDER_ENTRY_WIDTH = $bits(order_entry_t);
   localparam int unsigned POSITION_ENTRY_WIDTH = $bits(position_entry_t);
   localparam int unsigned ACCOUNT_STATE_WIDTH = $bits(account_state_t);
@@ -519,6 +521,16 @@ package erd_pkg;
     logic error;  // staging bank full, with done
     logic done;
   } table_response_t;
+
+  // Every field is a flop output. Draining is given for both outcomes of a commit in the cycle
+  // before, because the reference tables only see that commit one cycle late.
+  typedef struct packed {
+    logic [CONFIG_ROW_WIDTH-1:0] row;  // read row, the cycle after done
+    logic draining;  // the active bank drains, if the banks kept their roles
+    logic draining_after_commit;  // the bank that was open holds rows
+    logic error;  // staging bank full, with done
+    logic done;
+  } table_reply_t;
 
   typedef struct packed {
     logic [REF_ROW_WIDTH-1:0] row;  // read row, with done

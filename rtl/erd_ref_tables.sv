@@ -10,8 +10,9 @@ module erd_ref_tables
     input logic regs_all_init_active_q,
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
 
-    input  table_request_t  regs_tables_request,
-    output table_response_t tables_regs_response,
+    input  table_request_t regs_tables_request,
+    input  logic           regs_tables_open_bank_q,
+    output table_reply_t   tables_regs_reply_q,
 
     output instrument_row_t tables_all_order_instrument_w2,
     output account_row_t    tables_all_order_account_w2,
@@ -28,9 +29,6 @@ module erd_ref_tables
   localparam int unsigned STAGING_ADDRESS_WIDTH = $clog2(STAGING_DEPTH);
   localparam int unsigned KEY_ROW_WIDTH = INSTRUMENT_INDEX_WIDTH;
   localparam int unsigned KEY_WIDTH = KEY_ROW_WIDTH + 1;  // account-table flag over the row
-  localparam int unsigned IMAGE_WIDTH =
-      INSTRUMENT_ROW_WIDTH > ACCOUNT_ROW_WIDTH ? INSTRUMENT_ROW_WIDTH : ACCOUNT_ROW_WIDTH;
-  localparam int unsigned RESPONSE_WIDTH = TABLE_DATA_WORDS * 32;
   localparam int unsigned READ_LATENCY = 2;  // RAM request to read data
 
   localparam logic [COUNT_WIDTH-1:0] BANK_FULL = COUNT_WIDTH'(STAGING_ROWS);
@@ -106,6 +104,7 @@ module erd_ref_tables
   table_request_t request;  // rows above the table depth are refused by the register block
   // verilator lint_on UNUSEDSIGNAL
   logic command_pending_q;
+  logic command_pending_d;
   logic command_ours;
   logic command_account;
   logic command_read;
@@ -132,19 +131,21 @@ module erd_ref_tables
   assign command_in_slot = command_read && command_account ? phase_0 : phase_2;
   assign command_issue = command_waiting && command_in_slot && !regs_all_init_active_q;
 
+  assign command_pending_d = !command_issue &&
+      (command_pending_q || (request.valid && command_ours));
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_pending_q <= 1'b0;
-    end else if (command_issue) begin
-      command_pending_q <= 1'b0;
-    end else if (request.valid && command_ours) begin
-      command_pending_q <= 1'b1;
-    end
+    if (!rst_n) command_pending_q <= 1'b0;
+    else command_pending_q <= command_pending_d;
   end
 
   // STAGING BANKS
-  logic open_bank_q;
+  // The register block owns the bank roles and flips them at the end of a commit cycle. The commit
+  // itself is registered here, so the bank that has just become open is emptied one cycle late.
+  // Its tags were all removed by the drainer, and its count is not read at phase 0.
+  logic open_bank;
   logic active_bank;
+  logic commit_q;
   logic [BANKS-1:0][LOOKUPS-1:0][STAGING_ROWS-1:0] bank_match_q;
   logic [BANKS-1:0][KEY_WIDTH-1:0] bank_read_key;
   logic [BANKS-1:0][COUNT_WIDTH-1:0] bank_fill_count;
@@ -158,7 +159,13 @@ module erd_ref_tables
   logic drain_write;
   logic stage_insert_q;
 
-  assign active_bank = !open_bank_q;
+  assign open_bank   = regs_tables_open_bank_q;
+  assign active_bank = !open_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_q <= 1'b0;
+    else commit_q <= request.commit;
+  end
 
   assign lookup_key[PORT_LANE] = phase_0 ? {1'b0, KEY_ROW_WIDTH'(order_instrument)} :
       {1'b0, KEY_ROW_WIDTH'(report_instrument)};
@@ -186,9 +193,9 @@ module erd_ref_tables
         .fill_count    (bank_fill_count[bank])
     );
 
-    assign bank_insert[bank] = bank == int'(open_bank_q) && stage_insert_q;
+    assign bank_insert[bank] = bank == int'(open_bank) && stage_insert_q;
     assign bank_remove[bank] = bank == int'(active_bank) && drain_write;
-    assign bank_clear[bank]  = bank == int'(active_bank) && request.commit;
+    assign bank_clear[bank]  = bank == int'(open_bank) && commit_q;
   end
 
   // MATCHED SLOTS
@@ -214,10 +221,10 @@ module erd_ref_tables
   end
 
   // Register reads take the open bank first, then the active bank, then the array.
-  assign command_open_hit = |bank_match_q[open_bank_q][PORT_SHARED];
+  assign command_open_hit = |bank_match_q[open_bank][PORT_SHARED];
   assign command_staged = command_open_hit || active_hit[PORT_SHARED];
-  assign command_open_slot = slot_of(bank_match_q[open_bank_q][PORT_SHARED]);
-  assign command_staging_address = command_open_hit ? {open_bank_q, command_open_slot} :
+  assign command_open_slot = slot_of(bank_match_q[open_bank][PORT_SHARED]);
+  assign command_staging_address = command_open_hit ? {open_bank, command_open_slot} :
       active_address[PORT_SHARED];
 
   // STAGE
@@ -227,31 +234,23 @@ module erd_ref_tables
   logic stage_full;
   logic stage_write;
   logic [STAGING_ADDRESS_WIDTH-1:0] stage_address;
-  logic stage_done_q;
   logic stage_refused_q;
 
-  assign open_fill_count = bank_fill_count[open_bank_q];
+  assign open_fill_count = bank_fill_count[open_bank];
   assign stage_issue = command_issue && command_stage;
   assign stage_full = !command_open_hit && open_fill_count == BANK_FULL;
   assign stage_write = stage_issue && !stage_full;
   assign stage_address = command_open_hit ? command_staging_address :
-      {open_bank_q, open_fill_count[SLOT_WIDTH-1:0]};
+      {open_bank, open_fill_count[SLOT_WIDTH-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_done_q <= 1'b0;
       stage_refused_q <= 1'b0;
-      stage_insert_q <= 1'b0;
+      stage_insert_q  <= 1'b0;
     end else begin
-      stage_done_q <= stage_issue;
       stage_refused_q <= stage_issue && stage_full;
-      stage_insert_q <= stage_write && !command_open_hit;
+      stage_insert_q  <= stage_write && !command_open_hit;
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) open_bank_q <= 1'b0;
-    else if (request.commit) open_bank_q <= !open_bank_q;
   end
 
   // STAGED MULTIPLIERS
@@ -289,10 +288,14 @@ module erd_ref_tables
   logic drain_read;
   logic [READ_LATENCY-1:0] drain_read_q;
   logic drain_buffer_valid_q;
-  logic [IMAGE_WIDTH-1:0] drain_buffer_q;
+  logic [CONFIG_ROW_WIDTH-1:0] drain_buffer_q;
   logic drain_key_account;
   logic [KEY_ROW_WIDTH-1:0] drain_key_row;
-  logic draining;
+  logic [COUNT_WIDTH-1:0] drain_read_slot_d;
+  logic [READ_LATENCY-1:0] drain_read_d;
+  logic drain_buffer_valid_d;
+  logic draining_q;
+  logic draining_after_commit_q;
 
   assign active_fill_count = bank_fill_count[active_bank];
   assign drain_read_key = bank_read_key[active_bank];
@@ -301,9 +304,9 @@ module erd_ref_tables
   assign drain_key_account = drain_key_q[KEY_WIDTH-1];
   assign drain_key_row = drain_key_q[KEY_ROW_WIDTH-1:0];
 
-  // The last row stops counting as draining in the cycle of its table write, as a COMMIT there
-  // only clears the tags and the write still lands before any later read.
-  assign draining = drain_read_slot_q < active_fill_count || |drain_read_q ||
+  assign drain_read_slot_d = commit_q ? '0 : drain_read_slot_q + COUNT_WIDTH'(drain_read);
+  assign drain_read_d = {drain_read_q[READ_LATENCY-2:0], drain_read};
+  assign drain_buffer_valid_d = drain_read_q[READ_LATENCY-1] ||
       (drain_buffer_valid_q && !drain_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,13 +315,25 @@ module erd_ref_tables
       drain_read_q <= '0;
       drain_buffer_valid_q <= 1'b0;
     end else begin
-      if (request.commit) drain_read_slot_q <= '0;
-      else if (drain_read) drain_read_slot_q <= drain_read_slot_q + 1'b1;
+      drain_read_slot_q <= drain_read_slot_d;
+      drain_read_q <= drain_read_d;
+      drain_buffer_valid_q <= drain_buffer_valid_d;
+    end
+  end
 
-      drain_read_q <= {drain_read_q[READ_LATENCY-2:0], drain_read};
-
-      if (drain_read_q[READ_LATENCY-1]) drain_buffer_valid_q <= 1'b1;
-      else if (drain_write) drain_buffer_valid_q <= 1'b0;
+  // DRAINING
+  // A commit reaches the drainer a cycle late, so draining is registered for both outcomes of a
+  // commit in this cycle. After one, the bank that is open now drains the rows it holds.
+  // The last row stops counting as draining in the cycle of its table write, as a COMMIT there
+  // only clears the tags and the write still lands before any later read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= 1'b0;
+      draining_after_commit_q <= 1'b0;
+    end else begin
+      draining_q <= drain_read_slot_d < active_fill_count || |drain_read_d ||
+          (drain_buffer_valid_d && !phase_2);
+      draining_after_commit_q <= (open_fill_count != '0 && !commit_q) || stage_insert_q;
     end
   end
 
@@ -405,8 +420,8 @@ module erd_ref_tables
       drain_slot_q <= drain_read_slot_q[SLOT_WIDTH-1:0];
     end
     if (drain_read_q[READ_LATENCY-1]) begin
-      drain_buffer_q <= drain_key_account ? IMAGE_WIDTH'(account_staging_data) :
-          IMAGE_WIDTH'(instrument_staging_data);
+      drain_buffer_q <= drain_key_account ? CONFIG_ROW_WIDTH'(account_staging_data) :
+          CONFIG_ROW_WIDTH'(instrument_staging_data);
     end
   end
 
@@ -552,38 +567,51 @@ module erd_ref_tables
     tables_all_report_instrument_w2.multiplier = report_multiplier_w2;
   end
 
-  // REGISTER READ RESPONSE
+  // REGISTER REPLY
+  // Done is registered a cycle ahead. A write is issued at the next phase 2, a stage is done in the
+  // cycle after its issue and a read two cycles after it. The read row follows done by one cycle.
   logic [READ_LATENCY-1:0] read_issue_q;
   logic read_staged_q;
   logic read_done;
-  logic [RESPONSE_WIDTH-1:0] read_row;
+  logic write_issue_next;
+  logic done_q;
+  logic [CONFIG_ROW_WIDTH-1:0] read_row;
+  logic [CONFIG_ROW_WIDTH-1:0] read_row_q;
 
   assign read_done = read_issue_q[READ_LATENCY-1];
+  assign write_issue_next = command_pending_d && command_write && phase_1 &&
+      !regs_all_init_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_issue_q  <= '0;
+      read_issue_q <= '0;
       read_staged_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
       read_issue_q <= {read_issue_q[READ_LATENCY-2:0], command_issue && command_read};
       if (command_issue) read_staged_q <= command_staged;
+      done_q <= write_issue_next || stage_issue || read_issue_q[READ_LATENCY-2];
     end
   end
 
   always_comb begin
     if (command_account) begin
-      read_row = RESPONSE_WIDTH'(read_staged_q ? account_staging_data : account_data);
+      read_row = CONFIG_ROW_WIDTH'(read_staged_q ? account_staging_data : account_data);
     end else begin
-      read_row = RESPONSE_WIDTH'(read_staged_q ? instrument_staging_data : instrument_data);
+      read_row = CONFIG_ROW_WIDTH'(read_staged_q ? instrument_staging_data : instrument_data);
     end
   end
 
-  assign tables_regs_response = '{
-          data: read_done ? read_row : '0,
-          draining: draining,
-          open_bank: open_bank_q,
+  always_ff @(posedge clk) begin
+    if (read_done) read_row_q <= read_row;
+  end
+
+  assign tables_regs_reply_q = '{
+          row: read_row_q,
+          draining: draining_q,
+          draining_after_commit: draining_after_commit_q,
           error: stage_refused_q,
-          done: (command_issue && command_write) || stage_done_q || read_done
+          done: done_q
       };
 
 endmodule

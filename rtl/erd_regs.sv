@@ -60,7 +60,8 @@ module erd_regs
 
     // REFERENCE TABLES
     output table_request_t  regs_tables_request,
-    input  table_response_t tables_regs_response,
+    output logic            regs_tables_open_bank_q,
+    input  table_reply_t    tables_regs_reply_q,
     input  price_response_t price_regs_response
 );
 
@@ -75,10 +76,6 @@ module erd_regs
   localparam int unsigned SESSION_LSB = $clog2(SESSION_CONFIG_STRIDE);
   localparam int unsigned SESSION_FIELD_LSB = 0;
   localparam int unsigned ROW_LIMIT_WIDTH = 32;
-
-  // The reference tables answer a read with the row zero-extended to the window.
-  localparam int unsigned CONFIG_ROW_WIDTH =
-      INSTRUMENT_ROW_WIDTH > ACCOUNT_ROW_WIDTH ? INSTRUMENT_ROW_WIDTH : ACCOUNT_ROW_WIDTH;
 
   localparam logic [INIT_ROW_WIDTH-1:0] INIT_LAST_ROW = INIT_ROW_WIDTH'(INIT_ROWS - 1);
   localparam logic [REG_ADDR_WIDTH-1:0] DATA_SPAN = REG_ADDR_WIDTH'(TABLE_DATA_WORDS * WORD_BYTES);
@@ -294,11 +291,15 @@ module erd_regs
   logic staged_table;
   logic command_known;
   logic command_refused;
+  logic commit_fire_q;
   logic draining;
 
   assign table_select = table_e'(table_select_q);
   assign command = table_command_e'(write_data[COMMAND_WIDTH-1:0]);
-  assign draining = tables_regs_response.draining;
+
+  // The tables register draining for both outcomes of a commit in the cycle before.
+  assign draining = commit_fire_q ? tables_regs_reply_q.draining_after_commit :
+      tables_regs_reply_q.draining;
 
   always_comb begin
     case (table_select)
@@ -345,8 +346,8 @@ module erd_regs
       (engine_q == ENGINE_COMMIT || (write_commit && !commit_refused));
 
   assign table_done = table_select == TABLE_REF_PRICE ?
-      price_regs_response.done : tables_regs_response.done;
-  assign table_failed = table_select != TABLE_REF_PRICE && tables_regs_response.error;
+      price_regs_response.done : tables_regs_reply_q.done;
+  assign table_failed = table_select != TABLE_REF_PRICE && tables_regs_reply_q.error;
   assign loop_read_valid = table_select == TABLE_OPEN_ORDER ?
       otable_regs_read_valid_a1 : expo_regs_read_valid_a1;
 
@@ -458,40 +459,52 @@ module erd_regs
   end
 
   // TABLE DATA WINDOW
+  // A config row is taken from a flop at the port and lands in the window in the cycle after done.
+  // A register read in that cycle takes the landing row, so the delay is not seen.
   logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] data_q;
-  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] read_row;
-  logic [TABLE_DATA_WORDS-1:0] data_word_write;
-  logic row_load;
+  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] window;
+  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] loop_row;
+  logic [TABLE_DATA_WORDS-1:0][WORD_WIDTH-1:0] config_row;
+  logic [   REF_ROW_WIDTH-1:0]                 price_row_q;
+  logic [TABLE_DATA_WORDS-1:0]                 data_word_write;
+  logic                                        loop_row_load;
+  logic                                        config_row_landing_q;
 
-  always_comb begin
-    case (table_select)
-      TABLE_REF_PRICE:  read_row = WINDOW_WIDTH'(price_regs_response.row);
-      TABLE_OPEN_ORDER: read_row = WINDOW_WIDTH'(otable_regs_read_row_a1);
-      TABLE_POSITION, TABLE_ACCOUNT_STATE: begin
-        read_row = WINDOW_WIDTH'(expo_regs_read_row_a1);
-      end
-      default: begin
-        read_row = WINDOW_WIDTH'(tables_regs_response.data[CONFIG_ROW_WIDTH-1:0]);
-      end
-    endcase
+  // Loaded in every cycle, so that no logic stands between the port and the flop.
+  always_ff @(posedge clk) begin
+    price_row_q <= price_regs_response.row;
   end
 
-  assign row_load = command == COMMAND_READ && (
-      (engine_q == ENGINE_TABLE && table_done && !table_failed) ||
-      (engine_q == ENGINE_LOOP && loop_read_valid));
+  assign loop_row = table_select == TABLE_OPEN_ORDER ? WINDOW_WIDTH'(otable_regs_read_row_a1) :
+      WINDOW_WIDTH'(expo_regs_read_row_a1);
+  assign config_row = table_select == TABLE_REF_PRICE ? WINDOW_WIDTH'(price_row_q) :
+      WINDOW_WIDTH'(tables_regs_reply_q.row);
+
+  assign loop_row_load = engine_q == ENGINE_LOOP && command == COMMAND_READ && loop_read_valid;
   assign data_word_write = TABLE_DATA_WORDS'(write_valid && write_data_hit) << write_data_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_row_landing_q <= 1'b0;
+    end else begin
+      config_row_landing_q <= engine_q == ENGINE_TABLE && command == COMMAND_READ && table_done &&
+          !table_failed;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_q <= '0;
     end else begin
       for (int word = 0; word < TABLE_DATA_WORDS; word++) begin
-        if (row_load || data_word_write[word]) begin
-          data_q[word] <= row_load ? read_row[word] : write_data;
-        end
+        if (loop_row_load) data_q[word] <= loop_row[word];
+        else if (config_row_landing_q) data_q[word] <= config_row[word];
+        else if (data_word_write[word]) data_q[word] <= write_data;
       end
     end
   end
+
+  assign window = config_row_landing_q ? config_row : data_q;
 
   assign regs_state_write_row_q = data_q;
 
@@ -523,6 +536,14 @@ module erd_regs
       regs_all_global_q  <= global_shadow_q;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_fire_q <= 1'b0;
+    else commit_fire_q <= commit_fire;
+  end
+
+  // The open staging bank flips at every commit, as the epoch counts, so it is the epoch's low bit.
+  assign regs_tables_open_bank_q = regs_all_epoch_q[0];
 
   // KILL WRITES
   logic account_index_valid;
@@ -602,7 +623,7 @@ module erd_regs
         read_value[STATUS_INIT_DONE] = init_done;
         read_value[STATUS_DRAINING]  = draining;
         read_value[STATUS_WALKING]   = kill_regs_walking_q;
-        read_value[STATUS_OPEN_BANK] = tables_regs_response.open_bank;
+        read_value[STATUS_OPEN_BANK] = regs_tables_open_bank_q;
       end
       REG_EPOCH: read_value = WORD_WIDTH'(regs_all_epoch_q);
       REG_KILL_GLOBAL: read_value[0] = kill_all_global_q;
@@ -623,7 +644,7 @@ module erd_regs
       default: ;
     endcase
 
-    if (read_data_hit) read_value = data_q[read_data_word];
+    if (read_data_hit) read_value = window[read_data_word];
 
     if (read_session_hit) begin
       case (read_session_field)

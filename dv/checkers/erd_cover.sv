@@ -69,7 +69,8 @@ module erd_cover
     input logic                              ingress_regs_access_taken,
     input logic            [EPOCH_WIDTH-1:0] regs_all_epoch_q,
     input table_request_t                    regs_tables_request,
-    input table_response_t                   tables_regs_response,
+    input table_reply_t                      tables_regs_reply_q,
+    input logic                              draining,
 
     // KILL
     input logic                 kill_all_global_q,
@@ -685,9 +686,9 @@ module erd_cover
   ));
   cover_config_read_draining :
   cover property (window_start && ingress_all_order_w1.kind == EVENT_ORDER
-      && tables_regs_response.draining);
+      && draining);
   cover_staging_bank_full :
-  cover property (tables_regs_response.done && tables_regs_response.error);
+  cover property (tables_regs_reply_q.done && tables_regs_reply_q.error);
   cover_write_refused :
   cover property (s_axil_bvalid && s_axil_bresp == RESPONSE_SLVERR);
   cover_access_with_order :

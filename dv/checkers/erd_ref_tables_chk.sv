@@ -4,6 +4,7 @@ module erd_ref_tables_chk
 #(
     parameter int unsigned BANKS = 2,
     parameter int unsigned LOOKUPS = 2,
+    parameter int unsigned READ_LATENCY = 2,
     localparam int unsigned COUNT_WIDTH = $clog2(STAGING_ROWS) + 1
 ) (
     input logic clk,
@@ -14,10 +15,23 @@ module erd_ref_tables_chk
     input logic [INIT_ROW_WIDTH-1:0] regs_all_init_row_q,
     // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
     input table_request_t regs_tables_request,
-    input table_response_t tables_regs_response,
+    input table_reply_t tables_regs_reply_q,
     // verilator lint_on UNUSEDSIGNAL
     input logic [BANKS-1:0][COUNT_WIDTH-1:0] bank_fill_count,
     input logic [BANKS-1:0][LOOKUPS-1:0][STAGING_ROWS-1:0] bank_match_q,
+    input logic [BANKS-1:0][STAGING_ROWS-1:0] bank_valid,
+    input logic open_bank,
+    input logic commit_q,
+    input logic [COUNT_WIDTH-1:0] active_fill_count,
+    input logic [COUNT_WIDTH-1:0] drain_read_slot_q,
+    input logic [READ_LATENCY-1:0] drain_read_q,
+    input logic drain_buffer_valid_q,
+    input logic drain_write,
+    input logic command_issue,
+    input logic command_write,
+    input logic stage_issue,
+    input logic read_done,
+    input logic [CONFIG_ROW_WIDTH-1:0] read_row,
 
     input logic instrument_enable,
     input logic instrument_write,
@@ -52,9 +66,37 @@ module erd_ref_tables_chk
     end
   end
 
+  // DRAINING AND COMMIT
+  // The drainer's own view, with the slot that a commit in the cycle before has cleared.
+  logic [COUNT_WIDTH-1:0] drain_slot;
+  logic draining;
+  logic drainer_busy;
+
+  assign drain_slot = commit_q ? '0 : drain_read_slot_q;
+  assign draining = commit_q ? tables_regs_reply_q.draining_after_commit :
+      tables_regs_reply_q.draining;
+  assign drainer_busy = drain_slot < active_fill_count || |drain_read_q ||
+      (drain_buffer_valid_q && !drain_write);
+
   commit_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tables_request.commit |-> !draining);
+  draining_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n) draining == drainer_busy);
+  // The bank that has just become open is cleared a cycle late, so it must hold no tag by then.
+  open_bank_empty_after_commit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_q |-> bank_valid[open_bank] == '0);
+
+  // REPLY
+  done_exact_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_tables_request.commit |-> !tables_regs_response.draining);
+      tables_regs_reply_q.done == ((command_issue && command_write) || $past(
+      stage_issue
+  ) || read_done));
+  row_after_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done |=> tables_regs_reply_q.row == $past(
+      read_row
+  ));
 
   // COMMAND KEY
   // Reads and stages compare their key in the cycle before valid, so row and table must not

@@ -31,14 +31,17 @@ module erd_regs_chk
     input logic [SESSIONS-1:0] regs_kill_write_mask,
     // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
     input table_request_t regs_tables_request,
-    input table_response_t tables_regs_response,
+    input table_reply_t tables_regs_reply_q,
     input price_response_t price_regs_response,
     // verilator lint_on UNUSEDSIGNAL
+    input logic regs_tables_open_bank_q,
 
     // internal
     input logic write_valid,
     input logic access_start,
-    input logic access_expired
+    input logic access_expired,
+    input logic draining,
+    input logic config_row_landing_q
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -71,7 +74,7 @@ module erd_regs_chk
   assign response_fire = s_axil_bvalid && s_axil_bready;
   assign read_address_fire = s_axil_arvalid && s_axil_arready;
   assign read_data_fire = s_axil_rvalid && s_axil_rready;
-  assign table_done = tables_regs_response.done || price_regs_response.done;
+  assign table_done = tables_regs_reply_q.done || price_regs_response.done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,9 +160,18 @@ module erd_regs_chk
   commit_at_boundary_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_tables_request.commit |-> phase_q == PHASE_REPORT_WRITE &&
-      !regs_all_init_active_q && !tables_regs_response.draining && !table_command_open_q);
+      !regs_all_init_active_q && !draining && !table_command_open_q);
+  open_bank_flips_at_commit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_tables_open_bank_q == ($past(
+      regs_tables_open_bank_q
+  ) ^ $past(
+      regs_tables_request.commit
+  )));
   done_requested_a :
   assert property (@(posedge clk) disable iff (!rst_n) table_done |-> table_command_open_q);
+  // A config row lands in the data window a cycle after done, where no register write can meet it.
+  row_landing_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n) config_row_landing_q |-> !write_valid);
 
   // STATE ACCESS WAIT
   // The checker keeps its own count of the report slots offered to a state access. A window is

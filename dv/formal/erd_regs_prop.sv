@@ -22,7 +22,7 @@ module erd_regs_prop
     input logic            [           ACCOUNTS-1:0] kill_account,
     input logic                                      kill_walking,
     input logic            [                   31:0] counter_value,
-    input table_response_t                           tables_response,
+    input table_reply_t                              tables_reply,
     input price_response_t                           price_response
 );
 
@@ -72,6 +72,7 @@ module erd_regs_prop
   logic            [           SESSIONS-1:0] kill_write_mask;
   logic            [                    7:0] counter_index;
   table_request_t                            tables_request;
+  logic                                      open_bank;
 
   erd_regs u_regs (
       .clk                      (clk),
@@ -120,7 +121,8 @@ module erd_regs_prop
       .regs_audit_counter_index (counter_index),
       .audit_regs_counter_value (counter_value),
       .regs_tables_request      (tables_request),
-      .tables_regs_response     (tables_response),
+      .regs_tables_open_bank_q  (open_bank),
+      .tables_regs_reply_q      (tables_reply),
       .price_regs_response      (price_response)
   );
 

@@ -93,7 +93,8 @@ module erd_kill_writes_seen
     output logic [ 7:0] regs_audit_counter_index,
     input logic [31:0] audit_regs_counter_value,
     output table_request_t regs_tables_request,
-    input table_response_t tables_regs_response,
+    output logic regs_tables_open_bank_q,
+    input table_reply_t tables_regs_reply_q,
     input price_response_t price_regs_response,
     input logic kill_pin,
     input lane_t ingress_all_order_w2,
@@ -184,7 +185,8 @@ module erd_kill_writes_seen
       .regs_audit_counter_index      (regs_audit_counter_index),
       .audit_regs_counter_value      (audit_regs_counter_value),
       .regs_tables_request           (regs_tables_request),
-      .tables_regs_response          (tables_regs_response),
+      .regs_tables_open_bank_q       (regs_tables_open_bank_q),
+      .tables_regs_reply_q           (tables_regs_reply_q),
       .price_regs_response           (price_regs_response)
   );
 
@@ -332,7 +334,8 @@ module erd_kill_writes_seen
     output logic [ 7:0] regs_audit_counter_index,
     input logic [31:0] audit_regs_counter_value,
     output table_request_t regs_tables_request,
-    input table_response_t tables_regs_response,
+    output logic regs_tables_open_bank_q,
+    input table_reply_t tables_regs_reply_q,
     input price_response_t price_regs_response,
     input logic kill_pin,
     input lane_t ingress_all_order_w2,
@@ -423,7 +426,8 @@ module erd_kill_writes_seen
       .regs_audit_counter_index      (regs_audit_counter_index),
       .audit_regs_counter_value      (audit_regs_counter_value),
       .regs_tables_request           (regs_tables_request),
-      .tables_regs_response          (tables_regs_response),
+      .regs_tables_open_bank_q       (regs_tables_open_bank_q),
+      .tables_regs_reply_q           (tables_regs_reply_q),
       .price_regs_response           (price_regs_response)
   );
 
