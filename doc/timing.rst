@@ -537,6 +537,10 @@ the bank emptied late holds no tag (``open_bank_empty_after_commit_a``). The rea
 ``erd_ref_price`` (``price_regs_response``) is loaded into a flop at the port of ``erd_regs`` in
 every cycle, and it lands in the data window in the same way as a table row.
 
+Three other ports of ``erd_regs`` toward layout tops leave from a flop. These are
+``regs_ingress_open_q``, the ``write`` field of ``regs_ingress_access`` (held from the start of the
+access) and ``regs_audit_counter_index`` (loaded at the read address handshake).
+
 Size at 4,096 entries
 ---------------------
 

@@ -172,14 +172,17 @@ module erd_regs
     if (!rst_n) begin
       regs_all_init_active_q <= 1'b1;
       regs_all_init_row_q <= '0;
+      regs_ingress_open_q <= 1'b0;
     end else if (regs_all_init_active_q) begin
       regs_all_init_row_q <= regs_all_init_row_q + 1'b1;
-      if (regs_all_init_row_q == INIT_LAST_ROW) regs_all_init_active_q <= 1'b0;
+      if (regs_all_init_row_q == INIT_LAST_ROW) begin
+        regs_all_init_active_q <= 1'b0;
+        regs_ingress_open_q <= 1'b1;
+      end
     end
   end
 
   assign init_done = !regs_all_init_active_q;
-  assign regs_ingress_open_q = init_done;
 
   // WRITE DECODE
   logic [     REG_ADDR_WIDTH-1:0] write_word;
@@ -338,6 +341,7 @@ module erd_regs
   logic                          access_start;
   logic                          access_expired;
   logic                          loop_last_window;
+  logic                          access_write_q;  // command of the waiting access, for ingress
 
   assign commit_refused = !init_done || draining;
 
@@ -402,6 +406,7 @@ module erd_regs
       request_valid_q <= 1'b0;
       regs_ingress_access_valid <= 1'b0;
       window_count_q <= '0;
+      access_write_q <= 1'b0;
     end else begin
       request_valid_q <= 1'b0;
       case (engine_q)
@@ -416,6 +421,7 @@ module erd_regs
             end else if (access_start) begin
               engine_q <= ENGINE_ACCESS;
               window_count_q <= '0;
+              access_write_q <= command == COMMAND_WRITE;
               // The write was accepted in the previous cycle, and a window that began by then is
               // not offered. The wait starts now in phase 0 or 3, else at the next phase 0.
               regs_ingress_access_valid <= phase_one_hot_q[PHASE_ORDER_READ] || window_end;
@@ -509,7 +515,7 @@ module erd_regs
   assign regs_state_write_row_q = data_q;
 
   assign regs_ingress_access = '{
-          write: command == COMMAND_WRITE,
+          write: access_write_q,
           table_id: table_select,
           way: table_row_q[TABLE_ROW_WAY+:WAY_WIDTH],
           row: table_row_q[TABLE_ROW_WAY-1:0]
@@ -598,7 +604,20 @@ module erd_regs
 
   // Counter index is the word offset from REG_REASON_COUNT: reason codes 0-63, report types 64-71,
   // unknown reports 72, overfills 73, audit drops 74, walker cancels 75, malformed reports 76.
-  assign regs_audit_counter_index = read_counter_offset[2+:8];
+  // It is loaded at the address handshake, from the address that the front end takes there, so
+  // that it leaves from a flop.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [REG_ADDR_WIDTH-1:0] handshake_counter_offset;  // word offset bits only
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign handshake_counter_offset = {s_axil_araddr[REG_ADDR_WIDTH-1:2], 2'b00} - REG_REASON_COUNT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) regs_audit_counter_index <= '0;
+    else if (s_axil_arvalid && s_axil_arready) begin
+      regs_audit_counter_index <= handshake_counter_offset[2+:8];
+    end
+  end
 
   // The index is held from the cycle after the address handshake and the value is taken one
   // cycle later, so the counter block may answer combinationally or from a register.
