@@ -171,6 +171,7 @@ module erd_order_apply
   order_entry_t named_entry;  // live terms and side
   // verilator lint_on UNUSEDSIGNAL
   logic named_match;
+  logic named_kept;
   logic [QUANTITY_WIDTH-1:0] live_leaves;
   logic [NOTIONAL_WIDTH-1:0] live_notional;
   logic [QUANTITY_WIDTH-1:0] quantity;
@@ -185,6 +186,9 @@ module erd_order_apply
   assign named_entry = written_first ? write_row : order_entry;
   assign named_match = written_first ? write_row_match && write_row_place
                                      : order_hit && order_bits.place[order_way];
+  // The order keeps its own side and reserves nothing when the report ahead closes its entry,
+  // because it then matches no entry.
+  assign named_kept = named_match && !(same_way && report_closes);
 
   always_comb begin
     live_leaves   = named_entry.live.leaves;
@@ -218,9 +222,9 @@ module erd_order_apply
       order_reservation.quantity_increase = 1'b1;
       order_reservation.notional_base = notional;
       order_reservation.notional_increase = 1'b1;
-    end else if (order_named && named_match) begin
+    end else if (order_named && named_kept) begin
       order_reservation.sell = named_entry.side;
-      order_reservation.applies = !(same_way && report_closes);
+      order_reservation.applies = 1'b1;
       if (order_replace) begin
         order_reservation.quantity_before = live_leaves;
         order_reservation.quantity_after = quantity_up ? quantity : live_leaves;
