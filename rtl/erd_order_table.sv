@@ -202,8 +202,11 @@ module erd_order_table
 
   // REDUCE, phase 1 of round W+3
   // The visit choice leaves out the ways that round W+3 may still cover with an image, so its two
-  // candidates are never both hidden by the bypass.
-  logic order_new_w4;
+  // candidates are never both hidden by the bypass. A way left out that no image covers hides the
+  // lowest markable entry at L0 instead, and the visit marks nothing.
+  // A new order leaves out no way of its own. It writes a way that is free in this view, which is
+  // never a candidate, or a way that the report ahead frees, which the report term leaves out. Its
+  // L0 free way reads as way 0 in a full set, where the order writes nothing.
   logic order_named_w4;
   logic report_hit_w4;
   logic access_w4;
@@ -216,8 +219,6 @@ module erd_order_table
   order_entry_t [LANES-1:0] reduce_second_entry;
   logic [LANES-1:0][WAY_WIDTH-1:0] reduce_second_way;
 
-  assign order_new_w4 = ingress_all_order_w4.kind == EVENT_ORDER
-      && ingress_all_order_w4.event_type == ORDER_NEW;
   assign order_named_w4 = ingress_all_order_w4.kind == EVENT_ORDER
       && (ingress_all_order_w4.event_type == ORDER_CANCEL
           || ingress_all_order_w4.event_type == ORDER_REPLACE);
@@ -230,7 +231,6 @@ module erd_order_table
   always_comb begin
     round_ways = '0;
     excluded   = '0;
-    if (order_new_w4) round_ways[free_way_q] = 1'b1;
     if (order_named_w4 && first_hit_q[LANE_ORDER]) round_ways[first_way_q[LANE_ORDER]] = 1'b1;
     if (set_w4[LANE_ORDER] == set_w3[LANE_REPORT]) excluded = round_ways;
     if ((report_hit_w4 || access_w4) && set_w4[LANE_REPORT] == set_w3[LANE_REPORT]) begin
