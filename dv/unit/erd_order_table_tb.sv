@@ -1024,6 +1024,109 @@ module erd_order_table_tb;
     drain();
   endtask
 
+  // VISITS BEHIND A ROUND ON THEIR SET
+  // A set of killed entries meets one window of traffic and then two visits. The first visit
+  // chooses its ways while that window's round is still in flight, and it must still mark the lowest
+  // markable entry. Every order kind meets a close, a fill or a row write ahead of it, a close behind
+  // it or nothing, in a full set and in a set with one free way, under both decisions.
+  typedef enum int {
+    CASE_NEW,
+    CASE_DUPLICATE,
+    CASE_CANCEL,
+    CASE_REPLACE
+  } case_order_e;
+
+  typedef enum int {
+    CASE_QUIET,
+    CASE_CLOSE_FIRST,
+    CASE_FILL_FIRST,
+    CASE_WRITE_FIRST,
+    CASE_CLOSE_AFTER
+  } case_report_e;
+
+  localparam int CASE_ORDERS = 4;
+  localparam int CASE_REPORTS = 5;
+  localparam logic [OPEN_SET_WIDTH-1:0] CASE_SET = 4'd0;
+
+  task automatic round_ahead_case(input case_order_e order_case, input case_report_e report_case,
+                                  input int entries, input bit static_ok);
+    key_t entry_keys[WAYS];
+    key_t fresh;
+    key_t named;
+    logic [WAY_WIDTH-1:0] target;
+    plan_t plan = idle_plan();
+
+    for (int index = 0; index < entries; index++) begin
+      entry_keys[index] = key_in_set(CASE_SET, 8'(index + 1), 1'b1);
+      send_order(order_event(entry_keys[index], ORDER_NEW, SIDE_BUY, 40'sd30, 32'd4, 0));
+    end
+    fresh  = key_in_set(CASE_SET, 8'd5, 1'b0);
+
+    // A cancel or replace names way 0, the first that a visit takes. A new order meets the report
+    // lane on way 2, so that way 0 is neither its key nor the way freed for it.
+    target = order_case == CASE_CANCEL || order_case == CASE_REPLACE ? 0 : 2;
+    named  = entry_keys[target];
+    case (order_case)
+      CASE_NEW: plan.order = order_event(fresh, ORDER_NEW, SIDE_BUY, 40'sd31, 32'd6, 1);
+      CASE_DUPLICATE: plan.order = order_event(named, ORDER_NEW, SIDE_BUY, 40'sd31, 32'd6, 1);
+      CASE_CANCEL: plan.order = order_event(named, ORDER_CANCEL, SIDE_BUY, 40'sd0, 32'd0, 1);
+      default: plan.order = order_event(named, ORDER_REPLACE, SIDE_BUY, 40'sd32, 32'd7, 1);
+    endcase
+    plan.static_ok = static_ok;
+
+    case (report_case)
+      CASE_CLOSE_FIRST: begin
+        plan.report = report_event(named, REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0);
+      end
+      CASE_FILL_FIRST: begin
+        plan.report = report_event(named, REPORT_PARTIAL_FILL, ORDER_NEW, 40'sd30, 32'd1, 0);
+      end
+      CASE_WRITE_FIRST: begin
+        plan.report = access_event(CASE_SET, WAY_WIDTH'(target), 1'b1, TABLE_OPEN_ORDER);
+        plan.order.arrival_phase = PHASE_WIDTH'(PHASES - 1);
+      end
+      CASE_CLOSE_AFTER: begin
+        plan.report = report_event(named, REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 2);
+        plan.order.arrival_phase = 0;
+      end
+      default: ;
+    endcase
+    send(plan);
+    send_report(visit_event(CASE_SET));
+    send_report(visit_event(CASE_SET));
+
+    // Empty the set for the next case
+    for (int index = 0; index < entries; index++) begin
+      send_report(report_event(entry_keys[index], REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0
+                  ));
+    end
+    send_report(report_event(fresh, REPORT_CANCEL_ACK, ORDER_CANCEL, 40'sd0, 32'd0, 0));
+  endtask
+
+  task automatic round_ahead_cases();
+    int marks_before;
+    int cases;
+    marks_before = model_marks;
+    cases = 0;
+    kill_all_account_q[ACCOUNT_INDEX_WIDTH'(KILLED_ACCOUNT)] = 1'b1;
+    for (int order_case = 0; order_case < CASE_ORDERS; order_case++) begin
+      for (int report_case = 0; report_case < CASE_REPORTS; report_case++) begin
+        for (int entries = WAYS - 1; entries <= WAYS; entries++) begin
+          for (int static_ok = 0; static_ok < 2; static_ok++) begin
+            round_ahead_case(case_order_e'(order_case), case_report_e'(report_case), entries,
+                             1'(static_ok));
+            cases++;
+          end
+        end
+      end
+    end
+    drain();
+    kill_all_account_q[ACCOUNT_INDEX_WIDTH'(KILLED_ACCOUNT)] = 1'b0;
+
+    // Every case leaves at least two markable entries for its two visits.
+    check(model_marks - marks_before >= 2 * cases, "visits behind a round on their set");
+  endtask
+
   // SAME-ROUND CASES
   // Every report type and request against a new order, a replace and a cancel of one open order,
   // with the report first, the order first and both in one cycle. Each case starts from its own
@@ -1223,6 +1326,7 @@ module erd_order_table_tb;
     @(posedge clk);
 
     directed_cases();
+    round_ahead_cases();
     same_round_cases();
     check(model_duplicates >= 2 && model_full >= 2 && model_unknown >= 4, "directed loop rejects");
     check(model_marks >= 3 && model_rewalks >= 1 && model_overfills >= 1,
