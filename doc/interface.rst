@@ -128,10 +128,12 @@ sampled and every output is driven on the rising edge of ``clk``, except ``rst_n
 Reset and initialization
 ------------------------
 
-The gate has a single clock domain, so a reset always resets all of it. While ``rst_n`` is low and
-for two cycles after it rises, the gate is in reset: every ``tready``, ``awready``, ``wready`` and
-``arready`` is low, and ``m_egress_tvalid``, ``m_audit_tvalid``, ``verdict_valid``, ``s_axil_bvalid``
-and ``s_axil_rvalid`` are low.
+The gate has a single clock domain, so a reset always resets all of it. Counting the cycle that
+begins at the first rising edge of ``clk`` at which ``rst_n`` is high as cycle 1, ``awready``,
+``wready`` and ``arready`` rise in cycle 3 and the three streams open in cycle N + 2, where N is the
+row count of the deepest table. While ``rst_n`` is low and in cycles 1 and 2, the gate is in reset:
+every ``tready``, ``awready``, ``wready`` and ``arready`` is low, and ``m_egress_tvalid``,
+``m_audit_tvalid``, ``verdict_valid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low.
 
 A reset in mid-traffic ends everything in flight. Orders whose verdict was not yet given get none.
 A record partly sent on egress or audit is cut, and the receiver must discard it. Kill bits,
@@ -139,11 +141,10 @@ sessions, shadow and active configuration, staging banks, counters, sequence num
 return to zero. Table contents are not reset in the arrays, but the init sequencer clears them.
 
 After reset the init sequencer writes the empty row (all zero) to every row of every table, one row
-per cycle, for as many cycles as the deepest table has rows (32,768 at full size, 256 in the test
+per cycle, for N cycles (N is 32,768 at full size, 4,096 in the layout build and 256 in the test
 build). The AXI4-Lite port is open during init, but every table command and every COMMIT with bit 0
-set is refused with SLVERR until STATUS.init_done is set. The three input streams open in the cycle
-after init ends. That cycle is a phase-0 cycle, and from then on the phase is the cycle count since
-that cycle modulo 4.
+set is refused with SLVERR until STATUS.init_done is set. Cycle N + 2, in which the streams open, is
+a phase-0 cycle, and from then on the phase is the cycle count since that cycle modulo 4.
 
 Windows and pacing
 ------------------
@@ -295,7 +296,7 @@ Reference price beat
      - 0x50 (other values are ignored, and the beat changes nothing)
    * - 15:8
      - flags
-     - bit 0 clears the reference (it becomes missing)
+     - bit 0 clears the reference (it becomes missing), and a clear writes the all-zero row
    * - 31:16
      - instrument
      - out-of-range values are ignored
@@ -673,7 +674,8 @@ was set in cycle t0 + 1. This applies to every order type.
   t0 >= tw + 1.
 - ``kill_pin`` sets the global bit through a two-flop synchronizer. If the pin is first sampled high at
   the clock edge ending cycle tp and held high for at least two cycles, an order is killed by it
-  exactly when t0 >= tp + 2. The bit stays set until it is cleared over AXI4-Lite while the pin is low.
+  exactly when t0 >= tp + 2. A shorter pulse may be missed. The bit stays set until it is cleared
+  over AXI4-Lite while the pin is low.
 
 Every order arriving four or more cycles after a kill is therefore rejected.
 
@@ -992,11 +994,13 @@ Configuration changes while trading are staged and committed together at an epoc
   wholly new limits, and an order and a report that arrive in one window see the same rows.
 - The active bank's rows take effect at once for every read, and a drainer copies them into the
   tables in the background, one row per window. STATUS.draining is 1 until it is empty. A COMMIT
-  while the active bank still drains is refused with SLVERR and changes nothing.
+  of an empty bank leaves STATUS.draining at 0. A COMMIT while the active bank still drains is
+  refused with SLVERR and changes nothing.
 - READ of a configuration table returns the open bank's row if it is staged there, else the active
   bank's row if present, else the table row.
 - WRITE of a configuration table writes the row directly. It is allowed only while CONTROL.enable is
-  0 and nothing drains, and is refused with SLVERR otherwise.
+  0 and nothing drains, and is refused with SLVERR otherwise. A report whose configuration read
+  falls between the WRITE's tw and tb may see the old or the new row.
 - READ and WRITE of a state table are events of the sequence (see Event order). READ returns the
   current value including every earlier event.
 - A state-table command waits for a window whose report slot is idle. Reports come first, so the
@@ -1024,6 +1028,9 @@ Configuration changes while trading are staged and committed together at an epoc
   before the WRITE's slot is placed before the WRITE. This includes a report that arrives after tw,
   because the WRITE waits for a window without one. A report of a later window is placed after it.
   The WRITE's slot is the window whose last cycle is 21 cycles before its write response.
+  A valid open-order entry that software writes must have a position row for its account and
+  instrument, and software must write that row when the table holds none. Open notional that a
+  release would take below 0 is not specified until software rewrites the row.
 - CONTROL.enable = 0 stops orders only. Reports go on changing state rows, and so do walker visits
   while a kill bit is set. A READ of a state row, a change by software and a WRITE of the result
   therefore undo every change that a report or visit placed between the READ and the WRITE made to
@@ -1042,7 +1049,8 @@ Configuration changes while trading are staged and committed together at an epoc
 Table rows
 ----------
 
-Row images are read and written through TABLE_DATA with bit 0 of the row in bit 0 of word 0.
+Row images are read and written through TABLE_DATA with bit 0 of the row in bit 0 of word 0. A READ
+that completes with OKAY sets the TABLE_DATA bits above the row to 0.
 
 .. list-table:: Instrument row (244 bits)
    :header-rows: 1
@@ -1196,7 +1204,9 @@ Audit
 Every order verdict, every report and every gate cancel produces one audit record of two beats
 (beat 0 is bits 255:0). Records are in the order the events are applied. A record is written into a
 16-beat FIFO when it has room for both beats. Otherwise the record is dropped, AUDIT_DROPS counts it,
-and the next record written has the gap flag set. The gate never waits for the audit sink.
+and the next record written has the gap flag set. The gate never waits for the audit sink. With
+``m_audit_tready`` held high, the records of the events of window W, walker visits included, have
+been transferred by the end of window W + 6.
 
 .. list-table:: Audit record (512 bits)
    :header-rows: 1
