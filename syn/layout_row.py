@@ -30,6 +30,11 @@ STEPS = [
 # Steps whose metrics hold the design area and the slack per corner, latest first
 AREA_STEPS = ["6_report", "5_1_grt", "4_1_cts", "3_5_place_dp", "2_1_floorplan"]
 
+# Setup and hold at both corners, as syn/corner_slack.tcl writes them
+SLACKS = [(f"{corner} {check} {label} (ps)", f"timing__{check}__{key}__corner:{corner}")
+          for check in ("setup", "hold") for corner in ("WC", "BC")
+          for label, key in (("WNS", "ws"), ("TNS", "tns"))]
+
 COLUMNS = [
     "Design",
     "Reached",
@@ -37,9 +42,7 @@ COLUMNS = [
     "Flops",
     "Macros",
     "Utilization",
-    "WC setup WNS (ps)",
-    "WC setup TNS (ps)",
-    "BC hold WNS (ps)",
+    *(name for name, _ in SLACKS),
     "Router DRC",
     "Unrouted nets",
     "Run time",
@@ -100,7 +103,7 @@ class Run:
     def metric(self, step, values, key):
         if values is None:
             return "missing"
-        if key not in values:
+        if values.get(key) is None:
             return self.problem(f"{self.logs / (step + '.json')} has no {key}")
         return values[key]
 
@@ -168,7 +171,7 @@ def summarize(run, nickname):
         return f"{value} ({step})"
 
     cells = flops = macros = utilization = NOT_REACHED
-    setup_ws = setup_tns = hold_ws = NOT_REACHED
+    slacks = [NOT_REACHED] * len(SLACKS)
     if states["1_2_yosys"][0] == "done":
         cells, flops, macros = (mark(format_count(value), "synthesis") for value in synth_figures(run))
 
@@ -179,9 +182,7 @@ def summarize(run, nickname):
         macros = mark(format_count(run.metric(area_step, values, "design__instance__count__macros")), area_step)
         share = run.metric(area_step, values, "design__instance__utilization")
         utilization = mark(f"{share * 100:.1f}%" if isinstance(share, (int, float)) else share, area_step)
-        setup_ws = mark(format_slack(run.metric(area_step, values, "timing__setup__ws__corner:WC")), area_step)
-        setup_tns = mark(format_slack(run.metric(area_step, values, "timing__setup__tns__corner:WC")), area_step)
-        hold_ws = mark(format_slack(run.metric(area_step, values, "timing__hold__ws__corner:BC")), area_step)
+        slacks = [mark(format_slack(run.metric(area_step, values, key)), area_step) for _, key in SLACKS]
         if area_step == "6_report":
             flops = mark(format_count(final_flops(run, values)), area_step)
 
@@ -208,8 +209,7 @@ def summarize(run, nickname):
     else:
         run_time = peak = run.problem(f"no log in {run.logs} has a time line")
 
-    row = [nickname, reached, cells, flops, macros, utilization, setup_ws, setup_tns, hold_ws, drc,
-           unrouted, run_time, peak]
+    row = [nickname, reached, cells, flops, macros, utilization, *slacks, drc, unrouted, run_time, peak]
     return complete, row
 
 
