@@ -297,7 +297,7 @@ Every top gets the same constraints:
   flops times them from the clock arrival at one of its flops (``-reference_pin``). That flop is the
   first by name among those that reach an output. Before the clock tree step this is the ideal
   edge, and after it the arrival carries the tree's delay at each corner.
-* Setup is signed off at the slow corner (WC) and hold at the fast corner (BC).
+* Setup and hold are both timed at the slow corner (WC) and at the fast corner (BC).
 * ``kill_pin`` is a false path because ``erd_sync`` samples it. The gate's ``rst_n``, which is
   ``async_rst_n`` of ``erd_reset_sync``, is a false path because the synchronizer releases it. A
   unit's ``rst_n`` is the synchronized reset, so in a unit layout it is an ordinary input and is
@@ -306,6 +306,9 @@ Every top gets the same constraints:
   unbuffered net there, so ``syn/data_pins_only.tcl`` turns recovery and removal off in those
   steps. From global placement on, OpenSTA checks them by default, and the resizer buffers the
   reset net after global placement.
+
+A layout meets its target when every net is routed, the router leaves no DRC violation, and no
+setup or hold slack is negative at either corner, WC or BC.
 
 A unit has thousands of port bits for few cells. Its pins may take every track, and its die is
 sized at 20% utilization instead of the gate's 30%. Seven tops get a lower figure in
@@ -318,12 +321,13 @@ report, because the flow's own metrics take the worst corner. ``syn/unrouted_net
 unrouted nets after detailed routing, before the flow's own check stops on the first one.
 
 ``make pnr-row TOP=<module>`` prints one row of figures for a run with ``syn/layout_row.py``. The
-figures are cells, flops, macros, utilization, setup WNS and TNS at WC, the worst hold slack at BC,
+figures are cells, flops, macros, utilization, the WNS and TNS of setup and of hold at WC and at BC,
 router DRC violations, unrouted nets, and the run time and peak memory summed and maximized over
 the step logs. WNS here is the signed worst slack. For a run that has not finished, the row names
 the last completed step, marks every figure with the step it comes from, and gives "not reached"
-for the rest. The script exits non-zero for such a run and for any report, log or metric that it
-cannot find or read, and names what is missing.
+for the rest. A report, log or metric that the script cannot find or read is printed as "missing"
+and named on the error output. The script exits non-zero for an unfinished run and for anything
+missing.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -729,16 +733,22 @@ Unit layouts
 ------------
 
 Each row below is the output of ``make pnr-row TOP=<module>`` after ``make pnr TOP=<module>`` on a
-clone of the commit it names. The runs of commit 91db935 went in two queues, each on two cores
-(cores 4 and 5, and 6 and 7) with the flow's ``NUM_CORES`` at two, beside the CI and other builds
-of the machine. A queue starts its next top only with 8 GB of memory available. The earlier runs
-were made one top at a time on four threads. ``syn/`` and the RTL of these tops are the same in
-commits ab6e5ad and 91db935, apart from one comment. The runs of commit 214feef predate the port
-delays of the current ``syn/constraint.sdc`` (see below), and those of the combinational tops before
-commit 9426eab predate the port budgets. The runs of commits 9426eab and 3770c38 were made in a
-work tree at that commit, one after the other, with ``NUM_CORES`` at two on cores 0 to 5, beside
-other builds. Their RTL is that of commit e21a7b6. A figure marked with a step comes from that
-step, because the run stopped before the final report.
+clone of the commit it names. These runs were read when the script gave setup at WC and the hold
+WNS at BC only, and their build folders no longer exist. Setup at BC, hold at WC and the hold TNS at
+BC were therefore not read for any row, and no row can be called met. The last column judges each
+row against the target (see Layout configuration). A row that misses on a figure that was read is
+not met, and every other finished row is not known.
+
+The runs of commit 91db935 went in two queues, each on two cores (cores 4 and 5, and 6 and 7) with
+the flow's ``NUM_CORES`` at two, beside the CI and other builds of the machine. A queue starts its
+next top only with 8 GB of memory available. The earlier runs were made one top at a time on four
+threads. ``syn/`` and the RTL of these tops are the same in commits ab6e5ad and 91db935, apart from
+one comment. The runs of commit 214feef predate the port delays of the current
+``syn/constraint.sdc`` (see below), and those of the combinational tops before commit 9426eab
+predate the port budgets. The runs of commits 9426eab and 3770c38 were made in a work tree at that
+commit, one after the other, with ``NUM_CORES`` at two on cores 0 to 5, beside other builds. Their
+RTL is that of commit e21a7b6. A figure marked with a step comes from that step, because the run
+stopped before the final report.
 
 The runs of commits 4f9015b, cb82e99, 7b27d43 and 0007b71 were made in two queues, each in a clone of main
 at the commit it names, with ``NUM_CORES`` at four on cores 2 to 7, beside test builds and
@@ -768,7 +778,7 @@ Each is less than the setup slack that the top's layout left.
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
-   :widths: 12 7 12 7 6 5 6 7 6 7 5 6 8 7
+   :widths: 9 5 9 6 5 4 5 5 5 4 4 4 4 5 4 4 4 5 5 8
 
    * - Top
      - Commit
@@ -779,11 +789,17 @@ Each is less than the setup slack that the top's layout left.
      - Util.
      - WC setup WNS (ps)
      - WC setup TNS (ps)
+     - BC setup WNS (ps)
+     - BC setup TNS (ps)
+     - WC hold WNS (ps)
+     - WC hold TNS (ps)
      - BC hold WNS (ps)
+     - BC hold TNS (ps)
      - Router DRC
      - Unrouted nets
      - Run time
      - Peak memory
+     - Target
    * - ``erd_ref_price``
      - 214feef
      - detailed placement, clock tree failed (RSZ-0060)
@@ -793,11 +809,17 @@ Each is less than the setup slack that the top's layout left.
      - 20.5% (place)
      - 963.7 (place)
      - 0.0 (place)
+     - not read
+     - not read
+     - not read
+     - not read
      - 7.1 (place)
+     - not read
      - not reached
      - not reached
      - 0:13:09 so far
      - 0.9 GB so far
+     - not met, clock tree failed
    * - ``erd_check_eval``
      - 214feef
      - detailed placement, clock tree failed (RSZ-0060)
@@ -807,11 +829,17 @@ Each is less than the setup slack that the top's layout left.
      - 10.8% (place)
      - 619.0 (place)
      - 0.0 (place)
+     - not read
+     - not read
+     - not read
+     - not read
      - 31.1 (place)
+     - not read
      - not reached
      - not reached
      - 0:15:34 so far
      - 0.5 GB so far
+     - not met, clock tree failed
    * - ``erd_bucket_update``
      - 214feef
      - all steps
@@ -821,11 +849,17 @@ Each is less than the setup slack that the top's layout left.
      - 22.4%
      - 185.8
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 73.3
+     - not read
      - 0
      - 0
      - 0:10:59
      - 1.8 GB
+     - not known, half the corners read
    * - ``erd_check_eval``
      - ab6e5ad
      - all steps
@@ -835,11 +869,17 @@ Each is less than the setup slack that the top's layout left.
      - 11.3%
      - 607.7
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 20.3
+     - not read
      - 0
      - 0
      - 1:24:14
      - 6.0 GB
+     - not known, half the corners read
    * - ``erd_exposure_figures``
      - 91db935
      - all steps
@@ -849,11 +889,17 @@ Each is less than the setup slack that the top's layout left.
      - 23.6%
      - 71.0
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 92.0
+     - not read
      - 0
      - 0
      - 0:22:53
      - 1.4 GB
+     - not known, half the corners read
    * - ``erd_order_apply``
      - 91db935
      - all steps
@@ -863,11 +909,17 @@ Each is less than the setup slack that the top's layout left.
      - 10.4%
      - -448.8
      - -53,615.3
+     - not read
+     - not read
+     - not read
+     - not read
      - 73.0
+     - not read
      - 0
      - 0
      - 1:10:19
      - 1.8 GB
+     - not met, WC setup
    * - ``erd_exposure_update``
      - 91db935
      - all steps
@@ -877,11 +929,17 @@ Each is less than the setup slack that the top's layout left.
      - 3.5%
      - 167.0
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 61.6
+     - not read
      - 0
      - 0
      - 1:18:51
      - 5.5 GB
+     - not known, half the corners read
    * - ``erd_order_resolve``
      - 91db935
      - all steps
@@ -891,11 +949,17 @@ Each is less than the setup slack that the top's layout left.
      - 13.4%
      - 30.8
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 76.8
+     - not read
      - 0
      - 0
      - 0:53:10
      - 2.3 GB
+     - not known, half the corners read
    * - ``erd_position_check``
      - 91db935
      - all steps
@@ -905,11 +969,17 @@ Each is less than the setup slack that the top's layout left.
      - 26.5%
      - -412.5
      - -57,809.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 136.7
+     - not read
      - 0
      - 0
      - 1:10:58
      - 4.6 GB
+     - not met, WC setup
    * - ``erd_position_check``
      - 3770c38
      - all steps
@@ -919,11 +989,17 @@ Each is less than the setup slack that the top's layout left.
      - 22.6%
      - 409.7
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 129.6
+     - not read
      - 0
      - 0
      - 0:46:02
      - 4.3 GB
+     - not known, half the corners read
    * - ``erd_order_apply``
      - 9426eab
      - all steps
@@ -933,11 +1009,17 @@ Each is less than the setup slack that the top's layout left.
      - 8.7%
      - -36.1
      - -36.1
+     - not read
+     - not read
+     - not read
+     - not read
      - 72.9
+     - not read
      - 0
      - 0
      - 0:41:36
      - 1.9 GB
+     - not met, WC setup
    * - ``erd_position_check``
      - 4f9015b
      - all steps
@@ -947,11 +1029,17 @@ Each is less than the setup slack that the top's layout left.
      - 22.4%
      - 255.9
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 149.2
+     - not read
      - 0
      - 0
      - 1:39:34
      - 6.7 GB
+     - not known, half the corners read
    * - ``erd_exposure_update``
      - cb82e99
      - all steps
@@ -961,11 +1049,17 @@ Each is less than the setup slack that the top's layout left.
      - 3.4%
      - 484.2
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 61.7
+     - not read
      - 0
      - 0
      - 0:54:24
      - 5.9 GB
+     - not known, half the corners read
    * - ``erd_bucket_update``
      - 7b27d43
      - all steps
@@ -975,11 +1069,17 @@ Each is less than the setup slack that the top's layout left.
      - 22.4%
      - 1,079.5
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 73.2
+     - not read
      - 0
      - 0
      - 0:06:49
      - 1.4 GB
+     - not known, half the corners read
    * - ``erd_exposure_figures``
      - 7b27d43
      - all steps
@@ -989,11 +1089,17 @@ Each is less than the setup slack that the top's layout left.
      - 23.5%
      - 499.5
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 91.2
+     - not read
      - 0
      - 0
      - 0:19:49
      - 1.8 GB
+     - not known, half the corners read
    * - ``erd_order_resolve``
      - 7b27d43
      - all steps
@@ -1003,11 +1109,17 @@ Each is less than the setup slack that the top's layout left.
      - 13.3%
      - 439.1
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 76.9
+     - not read
      - 0
      - 0
      - 0:41:06
      - 2.6 GB
+     - not known, half the corners read
    * - ``erd_order_apply``
      - 7b27d43
      - all steps
@@ -1017,11 +1129,17 @@ Each is less than the setup slack that the top's layout left.
      - 8.6%
      - 171.3
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 74.8
+     - not read
      - 0
      - 0
      - 0:24:37
      - 2.3 GB
+     - not known, half the corners read
    * - ``erd_order_images``
      - 0007b71
      - all steps
@@ -1031,11 +1149,17 @@ Each is less than the setup slack that the top's layout left.
      - 7.7%
      - -55.5
      - -110.9
+     - not read
+     - not read
+     - not read
+     - not read
      - 75.7
+     - not read
      - 0
      - 0
      - 1:09:23
      - 8.6 GB
+     - not met, WC setup
    * - ``erd_order_reduce``
      - 3c19b45
      - all steps
@@ -1045,11 +1169,17 @@ Each is less than the setup slack that the top's layout left.
      - 15.7%
      - 0.4
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 76.9
+     - not read
      - 0
      - 0
      - 1:36:05
      - 4.3 GB
+     - not known, half the corners read
    * - ``erd_order_images``
      - 95b009e
      - all steps
@@ -1059,11 +1189,17 @@ Each is less than the setup slack that the top's layout left.
      - 7.4%
      - 118.8
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 75.9
+     - not read
      - 0
      - 0
      - 0:31:52
      - 9.3 GB
+     - not known, half the corners read
    * - ``erd_report_proc``
      - 95b009e
      - all steps
@@ -1073,11 +1209,17 @@ Each is less than the setup slack that the top's layout left.
      - 21.5%
      - 148.6
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 25.6
+     - not read
      - 0
      - 0
      - 0:22:19
      - 9.1 GB
+     - not known, half the corners read
    * - ``erd_credit_check``
      - 95b009e
      - all steps
@@ -1087,11 +1229,17 @@ Each is less than the setup slack that the top's layout left.
      - 21.4%
      - 108.9
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 130.6
+     - not read
      - 0
      - 0
      - 0:27:20
      - 9.5 GB
+     - not known, half the corners read
    * - ``erd_notional_mul``
      - 95b009e
      - all steps
@@ -1101,11 +1249,17 @@ Each is less than the setup slack that the top's layout left.
      - 20.3%
      - 522.2
      - 0.0
+     - not read
+     - not read
+     - not read
+     - not read
      - 15.8
+     - not read
      - 0
      - 0
      - 0:47:45
      - 20.6 GB
+     - not known, half the corners read
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1237,20 +1391,21 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 21.62 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
-and test builds. ``erd_order_images`` meets on that commit, with the accept images built for every
-round decision in parallel and the order-table budgets of commit 915bd8f. ``erd_credit_check`` used
+and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
+the accept images built for every round decision in parallel and the order-table budgets of commit
+915bd8f. ``erd_credit_check`` used
 the exposure budgets of commit a518104, which were those of ``syn/budget`` on that commit.
 ``erd_notional_mul`` took 20.6 GB at its peak, most of the machine, so it must run alone.
 
-``erd_check_eval`` meets every figure on commit ab6e5ad, with 0 router DRC violations, no unrouted
-net, +607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
+``erd_check_eval`` has 0 router DRC violations and no unrouted net on commit ab6e5ad, with
++607.7 ps of setup slack at WC and +20.3 ps of hold slack at BC.
 
 ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_exposure_update`` and ``erd_order_resolve``
-are combinational. Their runs predate the port budgets, so their setup figure is the margin of
-their logic within the 941 ps left between the 706 ps input and output delays. ``erd_exposure_update`` has 5,837 port bits on a die sized at 2% for
-its 5,193 cells. Placement more than doubled its cells, mostly with the buffers that the resizer
-puts on the input and output ports (2,446 and 1,762), and detailed routing took 58:49 of the run at
-a peak of 5.5 GB.
+are combinational. Their runs predate the port budgets, so their setup figure is the margin of their
+logic within the 941 ps left between the 706 ps input and output delays. ``erd_exposure_update`` has
+5,837 port bits on a die sized at 2% for its 5,193 cells. Placement more than doubled its cells,
+mostly with the buffers that the resizer puts on the input and output ports (2,446 and 1,762), and
+detailed routing took 58:49 of the run at a peak of 5.5 GB.
 
 ``erd_order_apply`` is routed with every net and no router DRC violation, but misses setup at WC by
 448.8 ps at 215 endpoints, so it is not met. It is combinational as well, and its worst path takes
@@ -1297,21 +1452,21 @@ made from that register and the L0 view bits alone. The budget run on bbfdc6b gi
 ``shared_set`` an input delay of 139.7 ps, so ``erd_order_apply`` has 341.2 ps to ``insert_accept``
 in place of 107.6 ps. ``erd_order_apply`` has not been laid out again with these budgets.
 
-With the budget of commit bbfdc6b (commit 7b27d43), ``erd_order_apply`` meets every figure, with
-+171.3 ps of setup slack at WC and +74.8 ps of hold slack at BC, and so do the other three
-combinational tops that were laid out again with the budgets of that commit (``erd_order_resolve``,
-``erd_exposure_figures`` and ``erd_bucket_update``) and ``erd_exposure_update`` with the split of the
-exposure flags (commit cb82e99).
+With the budget of commit bbfdc6b (commit 7b27d43), ``erd_order_apply`` has no negative figure among
+those read, with +171.3 ps of setup slack at WC and +74.8 ps of hold slack at BC, and neither do the
+other three combinational tops that were laid out again with the budgets of that commit
+(``erd_order_resolve``, ``erd_exposure_figures`` and ``erd_bucket_update``) and
+``erd_exposure_update`` with the split of the exposure flags (commit cb82e99).
 
-With its position range logic (commit 4f9015b), ``erd_position_check`` meets every figure, with
-+255.9 ps of setup slack at WC and +149.2 ps of hold slack at BC. The range logic took the routed
-top from 24,332 to 46,225 cells and the run from 0:46:02 to 1:39:34.
+With its position range logic (commit 4f9015b), ``erd_position_check`` has no negative figure among
+those read, with +255.9 ps of setup slack at WC and +149.2 ps of hold slack at BC. The range logic
+took the routed top from 24,332 to 46,225 cells and the run from 0:46:02 to 1:39:34.
 
-With the port budgets (commit 3770c38), ``erd_position_check`` meets every figure, with +409.7 ps
-of setup slack at WC and +129.6 ps of hold slack at BC. Its worst setup path runs from
-``same_position`` (input delay 160.7 ps) to ``short_positive`` (output delay 45.5 ps) and takes
-1,737.1 ps. The slack at WC was +354.8 ps after detailed placement, +351.4 ps after the clock tree
-and +283.1 ps after global routing.
+With the port budgets (commit 3770c38), ``erd_position_check`` has no negative figure among those
+read, with +409.7 ps of setup slack at WC and +129.6 ps of hold slack at BC. Its worst setup path
+runs from ``same_position`` (input delay 160.7 ps) to ``short_positive`` (output delay 45.5 ps) and
+takes 1,737.1 ps. The slack at WC was +354.8 ps after detailed placement, +351.4 ps after the clock
+tree and +283.1 ps after global routing.
 
 Before the port budgets, on commit 91db935, ``erd_position_check`` was routed with every net and no
 router DRC violation but missed setup at WC by 412.5 ps. It missed by 590.8 ps after detailed
@@ -1749,10 +1904,13 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the 21 unit layout tops, twelve were laid out to the end and meet every figure:
-  ``erd_bucket_update``, ``erd_check_eval``, ``erd_exposure_figures``, ``erd_exposure_update``,
-  ``erd_order_resolve``, ``erd_order_apply``, ``erd_position_check``, ``erd_order_reduce``,
-  ``erd_order_images``, ``erd_report_proc``, ``erd_credit_check`` and ``erd_notional_mul``. The runs
+* No unit layout has been read at both corners. Of the 21 unit layout tops, twelve were laid out
+  to the end with no negative figure among setup at WC and hold at BC: ``erd_bucket_update``,
+  ``erd_check_eval``, ``erd_exposure_figures``, ``erd_exposure_update``, ``erd_order_resolve``,
+  ``erd_order_apply``, ``erd_position_check``, ``erd_order_reduce``, ``erd_order_images``,
+  ``erd_report_proc``, ``erd_credit_check`` and ``erd_notional_mul``. Their setup at BC and hold at
+  WC were not read, and none of them has been laid out again, so none is known to meet the target.
+  The runs
   of ``erd_ref_price`` were stopped before the end, and eight tops were not started: ``erd_ingress``,
   ``erd_regs``, ``erd_ref_tables``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
   ``erd_account_state`` and ``erd_fwd_history``.

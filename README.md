@@ -140,11 +140,12 @@ layout tops, their sizes and the port budgets are described in [doc/timing.rst](
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the two-core .ci/run of commit 0007b71 these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC | Met, with 0 DRC and 0 unrouted, by 12 of the 21 tops: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad, on the default input delay of expo_eval_flags_l3), erd_order_reduce (+0.4 ps, +76.9 ps, commit 3c19b45), and erd_order_images (+118.8 ps, +75.9 ps), erd_report_proc (+148.6 ps, +25.6 ps), erd_credit_check (+108.9 ps, +130.6 ps) and erd_notional_mul (+522.2 ps, +15.8 ps), these four on commit 95b009e. erd_ref_price was stopped before the end, and eight tops have not been laid out | make pnr TOP=module, make pnr-row |
+| Unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC) | Not met by any top, because no layout has been read at both corners. Twelve of the 21 tops routed with 0 DRC and 0 unrouted nets and had no negative setup slack at WC or hold slack at BC, while setup at BC and hold at WC were not read: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad, on the default input delay of expo_eval_flags_l3), erd_order_reduce (+0.4 ps, +76.9 ps, commit 3c19b45), and erd_order_images (+118.8 ps, +75.9 ps), erd_report_proc (+148.6 ps, +25.6 ps), erd_credit_check (+108.9 ps, +130.6 ps) and erd_notional_mul (+522.2 ps, +15.8 ps), these four on commit 95b009e. erd_ref_price was stopped before the end, and eight tops have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
-Seven of the 21 layout tops have been laid out to the end, and all seven met every figure. Five of them were laid out on the current RTL and syn/, erd_position_check on a port budget that differs from the current one by at most 8.4 ps, and erd_check_eval before its input delay of expo_eval_flags_l3 came from the exposure budget.
-Timing, the layouts and the gate-level test are described in [doc/timing.rst](doc/timing.rst).
+erd_position_check was laid out on a port budget that differs from that of commit a518104 by at
+most 8.4 ps. Timing, the layouts and the gate-level test are described in
+[doc/timing.rst](doc/timing.rst).
 
 ## Known issues
 
@@ -164,7 +165,7 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   on a 24 GB machine. Its best run passed floorplan, macro placement, the power grid, the first
   global placement and pin placement, and was stopped in the main global placement (make pnr,
   doc/timing.rst).
-- Unit layouts are not finished. Of the 21 layout tops, twelve met every figure (make pnr
+- Unit layouts are not finished. Of the 21 layout tops, twelve were laid out to the end (make pnr
   TOP=module, make pnr-row, doc/timing.rst). erd_check_eval was laid out on the default input delay
   of expo_eval_flags_l3 and has not been laid out with its split from the exposure budget. Runs of
   erd_ref_price (in detailed routing at about 11 GB) were stopped before the end, and eight tops
@@ -172,6 +173,13 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   erd_position_table, erd_account_state and erd_fwd_history. erd_notional_mul took 20.6 GB at its
   peak. The logic of erd_exposure and erd_order_table outside their sub-modules, and the RAM banks
   and slot mux of erd_table_banks, are in no layout top yet.
+- The twelve finished unit layouts were judged on half the corners, setup at WC and hold at BC,
+  and none has been laid out again since make pnr-row reads both. Their setup at BC and hold at WC
+  are not known, so none of them is known to meet the layout target. WC can be the worse hold
+  corner. On the port paths of erd_ref_price, with the port delays of commit 214feef and before
+  hold repair, hold was -373.4 ps at WC against -286.0 ps at BC, and removal -423.3 ps against
+  -309.9 ps. Hold at BC was thin in two of the twelve: +15.8 ps in erd_notional_mul and +20.3 ps in
+  erd_check_eval.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
   unit with the combinational tops kept as modules, not from the flow's netlist. The unit inputs are launched at the slowest clock-to-output
   delay among the unit's own flops, which does not see the load that the driving flop has in other
@@ -296,9 +304,9 @@ Timing, the layouts and the gate-level test are described in [doc/timing.rst](do
   before the read, and EPOCH, STATUS.open bank and STATUS.draining change from a read taken one
   cycle before the commit boundary. A few bits are still not checked. STATUS.draining is open while
   the model cannot tell whether a drain has ended, which includes the first eight cycles from the
-  boundary of a COMMIT of an empty bank, because the specification does not say whether such a
-  COMMIT shows a drain. TABLE_STATUS.error is open after a refused COMMIT until the next table
-  command, because the specification does not say whether that refusal sets it. KILL_GLOBAL is open
+  boundary of a COMMIT of an empty bank, where the specification requires 0. TABLE_STATUS.error is
+  open after a refused COMMIT until the next table command, where the specification requires the
+  value before the COMMIT. KILL_GLOBAL is open
   in a read taken up to four cycles after the kill pin is first sampled high, STATUS before init is
   done, and STATUS.walking once a kill has been set (the scoreboard judges that bit itself). A
   counter read during traffic is checked only for never going back and for not passing the orders
