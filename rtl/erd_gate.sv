@@ -94,8 +94,6 @@ module erd_gate
   logic [SESSIONS-1:0] kill_all_session_q;
   logic [ACCOUNTS-1:0] kill_all_account_q;
   logic [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q;
-  logic [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q;
-  kill_e kill_ingress_killed;
   logic regs_kill_write_valid;
   kill_e regs_kill_write_level;
   logic [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index;
@@ -104,14 +102,13 @@ module erd_gate
   logic kill_regs_walking_q;
 
   // REPORT-LANE FILL-INS
-  logic kill_ingress_visit_valid;
-  visit_t kill_ingress_visit;
+  logic ingress_kill_slot_idle_q;
+  logic kill_ingress_visit_valid_q;
+  visit_t kill_ingress_visit_q;
   logic kill_otable_visit_generation_q;
-  logic ingress_kill_visit_taken;
   logic regs_ingress_access_valid;
   access_t regs_ingress_access;
   logic ingress_regs_access_taken;
-  logic ingress_kill_write_taken;
   logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q;
 
   // GATE CANCELS
@@ -209,15 +206,15 @@ module erd_gate
       .regs_ingress_open_q       (regs_ingress_open_q),
       .regs_all_enable_q         (regs_all_enable_q),
       .ingress_kill_session_q    (ingress_kill_session_q),
-      .ingress_kill_account_q    (ingress_kill_account_q),
-      .kill_ingress_killed       (kill_ingress_killed),
-      .kill_ingress_visit_valid  (kill_ingress_visit_valid),
-      .kill_ingress_visit        (kill_ingress_visit),
-      .ingress_kill_visit_taken  (ingress_kill_visit_taken),
+      .kill_all_global_q         (kill_all_global_q),
+      .kill_all_session_q        (kill_all_session_q),
+      .kill_all_account_q        (kill_all_account_q),
+      .ingress_kill_slot_idle_q  (ingress_kill_slot_idle_q),
+      .kill_ingress_visit_valid_q(kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q      (kill_ingress_visit_q),
       .regs_ingress_access_valid (regs_ingress_access_valid),
       .regs_ingress_access       (regs_ingress_access),
       .ingress_regs_access_taken (ingress_regs_access_taken),
-      .ingress_kill_write_taken  (ingress_kill_write_taken),
       .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
       .kill_ingress_cancel_record(kill_ingress_cancel_record),
       .ingress_kill_cancel_ready (ingress_kill_cancel_ready),
@@ -439,8 +436,6 @@ module erd_gate
       .expo_kill_bucket_time_w3   (expo_kill_bucket_time_w3),
       .kill_expo_refill_l1        (kill_expo_refill_l1),
       .ingress_kill_session_q     (ingress_kill_session_q),
-      .ingress_kill_account_q     (ingress_kill_account_q),
-      .kill_ingress_killed        (kill_ingress_killed),
       .regs_kill_write_valid      (regs_kill_write_valid),
       .regs_kill_write_level      (regs_kill_write_level),
       .regs_kill_write_index      (regs_kill_write_index),
@@ -452,10 +447,13 @@ module erd_gate
       .kill_regs_walking_q        (kill_regs_walking_q),
       .eval_kill_accept_l4        (eval_kill_accept_l4),
       .kill_eval_session_rate_l3  (kill_eval_session_rate_l3),
-      .kill_ingress_visit_valid   (kill_ingress_visit_valid),
-      .kill_ingress_visit         (kill_ingress_visit),
-      .ingress_kill_visit_taken   (ingress_kill_visit_taken),
-      .ingress_kill_write_taken   (ingress_kill_write_taken),
+      .s_report_tvalid            (s_report_tvalid),
+      .ingress_kill_slot_idle_q   (ingress_kill_slot_idle_q),
+      .regs_ingress_open_q        (regs_ingress_open_q),
+      .regs_ingress_access_valid  (regs_ingress_access_valid),
+      .regs_ingress_access        (regs_ingress_access),
+      .kill_ingress_visit_valid_q (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q       (kill_ingress_visit_q),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5 (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5  (otable_kill_visit_mark_l5),

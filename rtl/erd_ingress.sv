@@ -35,18 +35,18 @@ module erd_ingress
     input logic regs_all_enable_q,
 
     // KILL SAMPLING
-    output logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    output logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
-    input  kill_e                           kill_ingress_killed,
+    output logic [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
+    input  logic                           kill_all_global_q,
+    input  logic [           SESSIONS-1:0] kill_all_session_q,
+    input  logic [           ACCOUNTS-1:0] kill_all_account_q,
 
     // REPORT-LANE FILL-INS
-    input  logic                         kill_ingress_visit_valid,
-    input  visit_t                       kill_ingress_visit,
-    output logic                         ingress_kill_visit_taken,
-    input  logic                         regs_ingress_access_valid,
-    input  access_t                      regs_ingress_access,
-    output logic                         ingress_regs_access_taken,
-    output logic                         ingress_kill_write_taken,
+    output logic    ingress_kill_slot_idle_q,
+    input  logic    kill_ingress_visit_valid_q,
+    input  visit_t  kill_ingress_visit_q,
+    input  logic    regs_ingress_access_valid,
+    input  access_t regs_ingress_access,
+    output logic    ingress_regs_access_taken,
 
     // GATE CANCELS
     input  logic         kill_ingress_cancel_valid,
@@ -132,8 +132,9 @@ module erd_ingress
   lane_t                                report_w0_q;
   lane_t                                report_w0_d;
   logic                                 report_w0_en;
-  logic                                 report_lane_idle;
+  logic                                 report_slot_idle_d;
   logic                                 report_slot_free;
+  logic                                 report_visit_taken;
   lane_t                                report_fill_record;
   lane_t                                report_w1_d;
   lane_t                                report_w1_q;
@@ -224,15 +225,33 @@ module erd_ingress
   end
 
   // KILL SAMPLING
+  logic  [ACCOUNT_FIELD_WIDTH-1:0] kill_account_q;
+  kill_e                           order_killed;
+
   assign order_session_en = order_first_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingress_kill_session_q <= '0;
-      ingress_kill_account_q <= '0;
+      kill_account_q         <= '0;
     end else if (order_session_en) begin
       ingress_kill_session_q <= order_beat0.session;
-      ingress_kill_account_q <= order_beat0.account;
+      kill_account_q         <= order_beat0.account;
+    end
+  end
+
+  // Select the kill bit here, from the flops of erd_rate_kill, so that no path leaves this unit
+  // through logic there and comes back.
+  always_comb begin
+    order_killed = KILL_NONE;
+    if (kill_all_global_q) begin
+      order_killed = KILL_GLOBAL;
+    end else if (ingress_kill_session_q < SESSION_FIELD_WIDTH'(SESSIONS)
+        && kill_all_session_q[ingress_kill_session_q[SESSION_INDEX_WIDTH-1:0]]) begin
+      order_killed = KILL_SESSION;
+    end else if (kill_account_q < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
+        && kill_all_account_q[kill_account_q[ACCOUNT_INDEX_WIDTH-1:0]]) begin
+      order_killed = KILL_ACCOUNT;
     end
   end
 
@@ -286,7 +305,7 @@ module erd_ingress
         order_second_price,
         order_second_quantity,
         order_second_framing,
-        kill_ingress_killed,
+        order_killed,
         regs_all_enable_q
       );
     end
@@ -310,7 +329,7 @@ module erd_ingress
       order_second_price,
       order_second_quantity,
       order_second_framing,
-      kill_ingress_killed,
+      order_killed,
       regs_all_enable_q
   );
 
@@ -397,15 +416,22 @@ module erd_ingress
   end
 
   // REPORT-LANE FILL-INS
+  // The slot flop marks a last phase with no report earlier in the window, where report_ready_q is
+  // set as well. erd_rate_kill decides its own grants from this flop and s_report_tvalid, so the
+  // rule must stay the same in both units.
   // A waiting table command goes ahead of a visit, so its slot depends only on report arrivals.
   // Init owns every table slot, so no fill-in goes out before the streams open.
-  assign report_lane_idle = report_w0_d.kind == EVENT_NONE;
-  assign report_slot_free = window_end_q && report_lane_idle && regs_ingress_open_q;
+  assign report_slot_idle_d = window_phase == LAST_PHASE - 1'b1 && !report_started_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ingress_kill_slot_idle_q <= 1'b0;
+    else ingress_kill_slot_idle_q <= report_slot_idle_d;
+  end
+
+  assign report_slot_free = ingress_kill_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
   assign ingress_regs_access_taken = report_slot_free && regs_ingress_access_valid;
-  assign ingress_kill_visit_taken = report_slot_free && kill_ingress_visit_valid
+  assign report_visit_taken = report_slot_free && kill_ingress_visit_valid_q
       && !regs_ingress_access_valid;
-  assign ingress_kill_write_taken = ingress_regs_access_taken && regs_ingress_access.write
-      && regs_ingress_access.table_id == TABLE_OPEN_ORDER;
 
   always_comb begin
     report_fill_record               = LANE_IDLE;
@@ -417,12 +443,13 @@ module erd_ingress
     end else begin
       report_fill_record.kind = EVENT_VISIT;
       report_fill_record.access.table_id = TABLE_OPEN_ORDER;
-      report_fill_record.access.row = $bits(report_fill_record.access.row)'(kill_ingress_visit.set);
-      report_fill_record.visit_generation = kill_ingress_visit.generation;
+      report_fill_record.access.row =
+          $bits(report_fill_record.access.row)'(kill_ingress_visit_q.set);
+      report_fill_record.visit_generation = kill_ingress_visit_q.generation;
     end
   end
 
-  assign report_w1_d = ingress_kill_visit_taken || ingress_regs_access_taken
+  assign report_w1_d = report_visit_taken || ingress_regs_access_taken
       ? report_fill_record : report_w0_d;
 
   // REPORT LANE

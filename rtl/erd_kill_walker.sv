@@ -13,10 +13,10 @@ module erd_kill_walker
     input logic kill_walker_any_q,
 
     // VISITS
-    output logic                               kill_ingress_visit_valid,
-    output visit_t                             kill_ingress_visit,
-    input  logic                               ingress_kill_visit_taken,
-    input  logic                               ingress_kill_write_taken,
+    output logic                               kill_ingress_visit_valid_q,
+    output visit_t                             kill_ingress_visit_q,
+    input  logic                               kill_walker_visit_taken,
+    input  logic                               kill_walker_write_taken,
     output logic                               kill_otable_visit_generation_q,
     input  logic                               otable_kill_visit_valid_l5,
     input  logic                               otable_kill_visit_mark_l5,
@@ -118,7 +118,7 @@ module erd_kill_walker
   // from the next set, or from set 0 when no walk runs. Every visit launched from this cycle on
   // applies after the orders the kill did not reject and after the WRITE.
   assign restart = kill_walker_rise
-      || ((rewalk || ingress_kill_write_taken) && kill_walker_any_q);
+      || ((rewalk || kill_walker_write_taken) && kill_walker_any_q);
   assign start = restart && !active_q;
   assign walk_done = active_q && next_q == lap_end_q && revisit_count_q == '0
       && flight_count == '0;
@@ -127,13 +127,18 @@ module erd_kill_walker
   // LAUNCH
   logic revisiting;
   logic [POINTER_WIDTH-1:0] launch_pointer;
+  logic visit_valid_d;
+  visit_t visit_d;
 
   assign revisiting = revisit_count_q != '0;
   assign launch_pointer = revisiting ? revisit_q : next_q;
 
-  assign kill_ingress_visit_valid = active_q && credit_q != '0 && (revisiting || next_q != lap_end_q);
-  assign kill_ingress_visit.set = launch_pointer[OPEN_SET_WIDTH-1:0];
-  assign kill_ingress_visit.generation = kill_otable_visit_generation_q;
+  // Register the offer from the next state, so that ingress samples a flop and the offer still
+  // follows the current state.
+  assign visit_valid_d = active_d && credit_d != '0 && (revisit_count_d != '0 || next_d != lap_end_d);
+  assign visit_d.set = revisit_count_d != '0 ? revisit_d[OPEN_SET_WIDTH-1:0]
+      : next_d[OPEN_SET_WIDTH-1:0];
+  assign visit_d.generation = generation_d;
 
   assign flight_push.pointer = launch_pointer;
   assign flight_push.last = !revisiting || revisit_count_q == VISIT_LEFT_WIDTH'(1);
@@ -150,9 +155,9 @@ module erd_kill_walker
   end
 
   always_comb begin
-    next_d = lap_start + POINTER_WIDTH'(ingress_kill_visit_taken && !revisiting);
+    next_d = lap_start + POINTER_WIDTH'(kill_walker_visit_taken && !revisiting);
     revisit_d = revisit_q;
-    revisit_count_d = revisit_count_q - VISIT_LEFT_WIDTH'(ingress_kill_visit_taken && revisiting);
+    revisit_count_d = revisit_count_q - VISIT_LEFT_WIDTH'(kill_walker_visit_taken && revisiting);
     if (rewind) begin
       revisit_d = flight_head.pointer;
       revisit_count_d = otable_kill_visit_left_l5;
@@ -171,7 +176,7 @@ module erd_kill_walker
 
   // CREDITS
   // A marked visit keeps its credit until its cancel leaves the queue.
-  assign credit_d = credit_q - CREDIT_WIDTH'(ingress_kill_visit_taken)
+  assign credit_d = credit_q - CREDIT_WIDTH'(kill_walker_visit_taken)
       + CREDIT_WIDTH'(visit_done) + CREDIT_WIDTH'(cancel_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,6 +189,8 @@ module erd_kill_walker
       kill_otable_visit_generation_q <= 1'b0;
       kill_regs_walking_q            <= 1'b0;
       credit_q                       <= CREDITS;
+      kill_ingress_visit_valid_q     <= 1'b0;
+      kill_ingress_visit_q           <= '0;
     end else begin
       next_q                         <= next_d;
       lap_end_q                      <= lap_end_d;
@@ -193,6 +200,8 @@ module erd_kill_walker
       kill_otable_visit_generation_q <= generation_d;
       kill_regs_walking_q            <= active_d || credit_d != CREDITS;
       credit_q                       <= credit_d;
+      kill_ingress_visit_valid_q     <= visit_valid_d;
+      kill_ingress_visit_q           <= visit_d;
     end
   end
 
@@ -202,7 +211,7 @@ module erd_kill_walker
   ) u_flight (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(ingress_kill_visit_taken),
+      .push_valid(kill_walker_visit_taken),
       .push_ready(flight_push_ready),
       .push_data (flight_push),
       .pop_valid (flight_head_valid),

@@ -17,9 +17,7 @@ module erd_rate_kill
     output logic [TOKEN_WIDTH:0] kill_expo_refill_l1,
 
     // KILL SAMPLING
-    input  logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    input  logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
-    output kill_e                           kill_ingress_killed,
+    input logic [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
 
     // KILL BITS
     input  logic                            regs_kill_write_valid,
@@ -36,11 +34,19 @@ module erd_rate_kill
     input  logic eval_kill_accept_l4,
     output logic kill_eval_session_rate_l3,
 
+    // REPORT SLOT
+    input logic    s_report_tvalid,
+    input logic    ingress_kill_slot_idle_q,
+    input logic    regs_ingress_open_q,
+    input logic    regs_ingress_access_valid,
+    // Only the command and the table of an access are read.
+    // verilator lint_off UNUSEDSIGNAL
+    input access_t regs_ingress_access,
+    // verilator lint_on UNUSEDSIGNAL
+
     // WALKER
-    output logic                                kill_ingress_visit_valid,
-    output visit_t                              kill_ingress_visit,
-    input  logic                                ingress_kill_visit_taken,
-    input  logic                                ingress_kill_write_taken,
+    output logic                                kill_ingress_visit_valid_q,
+    output visit_t                              kill_ingress_visit_q,
     output logic                                kill_otable_visit_generation_q,
     input  logic                                otable_kill_visit_valid_l5,
     input  logic                                otable_kill_visit_mark_l5,
@@ -123,25 +129,19 @@ module erd_rate_kill
     else kill_walker_any_q <= kill_any;
   end
 
-  // KILL SAMPLING
-  logic sample_session_range;
-  logic sample_account_range;
+  // REPORT SLOT
+  // Repeat the grants of erd_ingress from its slot flop and s_report_tvalid, so that no grant
+  // reaches the walker through ingress logic. While the slot flop is set the report ready is high,
+  // so a valid report takes the slot.
+  logic slot_free;
+  logic kill_walker_visit_taken;
+  logic kill_walker_write_taken;
 
-  assign sample_session_range = ingress_kill_session_q < SESSION_FIELD_WIDTH'(SESSIONS);
-  assign sample_account_range = ingress_kill_account_q < ACCOUNT_FIELD_WIDTH'(ACCOUNTS);
-
-  always_comb begin
-    kill_ingress_killed = KILL_NONE;
-    if (kill_all_global_q) begin
-      kill_ingress_killed = KILL_GLOBAL;
-    end else if (sample_session_range
-        && kill_all_session_q[ingress_kill_session_q[SESSION_INDEX_WIDTH-1:0]]) begin
-      kill_ingress_killed = KILL_SESSION;
-    end else if (sample_account_range
-        && kill_all_account_q[ingress_kill_account_q[ACCOUNT_INDEX_WIDTH-1:0]]) begin
-      kill_ingress_killed = KILL_ACCOUNT;
-    end
-  end
+  assign slot_free = ingress_kill_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
+  assign kill_walker_visit_taken = slot_free && kill_ingress_visit_valid_q
+      && !regs_ingress_access_valid;
+  assign kill_walker_write_taken = slot_free && regs_ingress_access_valid
+      && regs_ingress_access.write && regs_ingress_access.table_id == TABLE_OPEN_ORDER;
 
   // TOKEN BUCKETS
   erd_token_buckets u_token_buckets (
@@ -166,10 +166,10 @@ module erd_rate_kill
       .rst_n                     (rst_n),
       .kill_walker_rise          (kill_walker_rise),
       .kill_walker_any_q         (kill_walker_any_q),
-      .kill_ingress_visit_valid  (kill_ingress_visit_valid),
-      .kill_ingress_visit        (kill_ingress_visit),
-      .ingress_kill_visit_taken  (ingress_kill_visit_taken),
-      .ingress_kill_write_taken  (ingress_kill_write_taken),
+      .kill_ingress_visit_valid_q(kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q      (kill_ingress_visit_q),
+      .kill_walker_visit_taken   (kill_walker_visit_taken),
+      .kill_walker_write_taken   (kill_walker_write_taken),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5(otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5 (otable_kill_visit_mark_l5),

@@ -75,13 +75,13 @@ module erd_cover
     input logic                 kill_all_global_q,
     input logic  [SESSIONS-1:0] kill_all_session_q,
     input logic  [ACCOUNTS-1:0] kill_all_account_q,
-    input kill_e                kill_ingress_killed,
+    input kill_e                order_killed,
     input logic                 regs_kill_write_valid,
     input kill_e                regs_kill_write_level,
     input logic                 regs_kill_write_value,
     input logic  [SESSIONS-1:0] regs_kill_write_mask,
     input logic                 kill_regs_walking_q,
-    input logic                 ingress_kill_visit_taken,
+    input logic                 kill_walker_visit_taken,
     input logic                 kill_ingress_cancel_valid,
     input logic                 ingress_kill_cancel_ready,
 
@@ -384,7 +384,7 @@ module erd_cover
 
   always_ff @(posedge clk or negedge gate_rst_n) begin
     if (!gate_rst_n) since_visit_q <= TAIL_WIDTH'(WALK_TAIL);
-    else if (ingress_kill_visit_taken) since_visit_q <= '0;
+    else if (kill_walker_visit_taken) since_visit_q <= '0;
     else if (since_visit_q != TAIL_WIDTH'(WALK_TAIL)) since_visit_q <= since_visit_q + 1'b1;
   end
 
@@ -595,7 +595,7 @@ module erd_cover
   cover property (regs_kill_write_valid && regs_kill_write_value
       && regs_kill_write_level == KILL_ACCOUNT);
   cover_order_killed_at_edge :
-  cover property (order_first_fire && !kill_any ##1 kill_ingress_killed != KILL_NONE);
+  cover property (order_first_fire && !kill_any ##1 order_killed != KILL_NONE);
   cover_order_before_kill :
   cover property (order_first_fire && !kill_any ##1 !kill_any ##1 kill_any);
   cover_kill_during_walk :

@@ -31,12 +31,15 @@ module erd_ingress_chk
     input logic regs_all_enable_q,
 
     input logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    input logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
-    input kill_e                           kill_ingress_killed,
+    input logic  [ACCOUNT_FIELD_WIDTH-1:0] kill_account_q,
+    input logic                            kill_all_global_q,
+    input logic  [           SESSIONS-1:0] kill_all_session_q,
+    input logic  [           ACCOUNTS-1:0] kill_all_account_q,
+    input kill_e                           order_killed,
 
-    input logic                         kill_ingress_visit_valid,
-    input visit_t                       kill_ingress_visit,
-    input logic                         ingress_kill_visit_taken,
+    input logic                         kill_ingress_visit_valid_q,
+    input visit_t                       kill_ingress_visit_q,
+    input logic                         report_visit_taken,
     input logic                         regs_ingress_access_valid,
     input access_t                      regs_ingress_access,
     input logic                         ingress_regs_access_taken,
@@ -196,7 +199,7 @@ module erd_ingress_chk
       cancel_stall_q <= kill_ingress_cancel_valid && !ingress_kill_cancel_ready;
       egress_stall_q <= m_egress_tvalid && !m_egress_tready;
       order_first_q  <= order_first;
-      visit_taken_q  <= ingress_kill_visit_taken;
+      visit_taken_q  <= report_visit_taken;
       access_taken_q <= ingress_regs_access_taken;
       ref_fire_q     <= ref_fire;
     end
@@ -211,7 +214,7 @@ module erd_ingress_chk
     cycle_q         <= ingress_all_cycle_q;
     phase_q         <= ingress_all_phase_q;
     kill_keys_q     <= kill_keys;
-    visit_q         <= kill_ingress_visit;
+    visit_q         <= kill_ingress_visit_q;
     access_q        <= regs_ingress_access;
     order_w1_q      <= ingress_all_order_w1;
     order_late_q    <= order_late;
@@ -234,7 +237,7 @@ module erd_ingress_chk
         s_ref_tvalid,
         m_egress_tready,
         kill_ingress_cancel_valid,
-        kill_ingress_visit_valid,
+        kill_ingress_visit_valid_q,
         regs_ingress_access_valid,
         regs_ingress_open_q,
         regs_all_enable_q
@@ -246,18 +249,18 @@ module erd_ingress_chk
         s_report_tready,
         s_ref_tready,
         m_egress_tvalid,
-        ingress_kill_visit_taken,
+        report_visit_taken,
         ingress_regs_access_taken,
         ingress_kill_cancel_ready,
         ingress_price_valid_q,
         ingress_kill_session_q,
-        ingress_kill_account_q
+        kill_account_q
       }
   );
   assign order_data_known = !$isunknown({s_order_tdata, s_order_tlast});
   assign report_data_known = !$isunknown({s_report_tdata, s_report_tlast});
   assign egress_data_known = !$isunknown({m_egress_tdata, m_egress_tlast, m_egress_tuser});
-  assign kill_known = !$isunknown(kill_ingress_killed);
+  assign kill_known = !$isunknown(order_killed);
 
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
   inputs_known_a :
@@ -382,12 +385,25 @@ module erd_ingress_chk
   // KILL SAMPLING
   kill_sample_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_first_q |-> {ingress_kill_session_q, ingress_kill_account_q} == kill_keys_q);
+      order_first_q |-> {ingress_kill_session_q, kill_account_q} == kill_keys_q);
+  killed_global_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_all_global_q |-> order_killed == KILL_GLOBAL);
+  killed_session_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !kill_all_global_q && ingress_kill_session_q < SESSION_FIELD_WIDTH'(SESSIONS)
+      && kill_all_session_q[ingress_kill_session_q[SESSION_INDEX_WIDTH-1:0]]
+      |-> order_killed == KILL_SESSION);
+  killed_none_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_killed == KILL_NONE |-> !kill_all_global_q
+      && (kill_account_q >= ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
+      || !kill_all_account_q[kill_account_q[ACCOUNT_INDEX_WIDTH-1:0]]));
 
   // FILL-INS
   visit_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_kill_visit_taken |-> window_end && kill_ingress_visit_valid
+      report_visit_taken |-> window_end && kill_ingress_visit_valid_q
       && !regs_ingress_access_valid && regs_ingress_open_q && !report_started_q && !report_fire);
   access_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -399,8 +415,8 @@ module erd_ingress_chk
       && !report_fire |-> ingress_regs_access_taken);
   visit_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_end && kill_ingress_visit_valid && !regs_ingress_access_valid && regs_ingress_open_q
-      && !report_started_q && !report_fire |-> ingress_kill_visit_taken);
+      window_end && kill_ingress_visit_valid_q && !regs_ingress_access_valid && regs_ingress_open_q
+      && !report_started_q && !report_fire |-> report_visit_taken);
   visit_record_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       visit_taken_q |-> ingress_all_report_w1.kind == EVENT_VISIT

@@ -14,8 +14,6 @@ module erd_rate_kill_chk
     input lane_t ingress_all_order_w5,
 
     input logic  [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    input logic  [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
-    input kill_e                           kill_ingress_killed,
 
     input logic                            regs_kill_write_valid,
     input kill_e                           regs_kill_write_level,
@@ -33,9 +31,10 @@ module erd_rate_kill_chk
     input logic [    SESSIONS-1:0][  TOD_WIDTH-1:0] session_time_q,
     input logic [    SESSIONS-1:0][TOKEN_WIDTH-1:0] session_level_q,
 
-    input logic                                kill_ingress_visit_valid,
-    input visit_t                              kill_ingress_visit,
-    input logic                                ingress_kill_visit_taken,
+    input logic                                kill_ingress_visit_valid_q,
+    input visit_t                              kill_ingress_visit_q,
+    input logic                                kill_walker_visit_taken,
+    input logic                                kill_walker_write_taken,
     input logic                                kill_otable_visit_generation_q,
     input logic                                otable_kill_visit_valid_l5,
     input logic                                otable_kill_visit_mark_l5,
@@ -74,9 +73,10 @@ module erd_rate_kill_chk
     input logic cancel_push_ready,
     input logic [CREDIT_WIDTH-1:0] cancel_fill_count,
 
-    // Taken from the gate, so the WRITE is seen apart from the walker's own input. Only the command
-    // and the table id of the access are checked.
+    // Taken from the gate and from ingress, so the grants of ingress are seen apart from the
+    // walker's own. Only the command and the table id of the access are checked.
     input logic access_taken,
+    input logic visit_taken,
     // verilator lint_off UNUSEDSIGNAL
     input access_t access
     // verilator lint_on UNUSEDSIGNAL
@@ -162,9 +162,9 @@ module erd_rate_kill_chk
       taken_set_q        <= '0;
       taken_generation_q <= '0;
     end else begin
-      taken_q            <= {taken_q[VISIT_LATENCY-2:0], ingress_kill_visit_taken};
-      taken_set_q        <= {taken_set_q[VISIT_LATENCY-2:0], kill_ingress_visit.set};
-      taken_generation_q <= {taken_generation_q[VISIT_LATENCY-2:0], kill_ingress_visit.generation};
+      taken_q            <= {taken_q[VISIT_LATENCY-2:0], kill_walker_visit_taken};
+      taken_set_q        <= {taken_set_q[VISIT_LATENCY-2:0], kill_ingress_visit_q.set};
+      taken_generation_q <= {taken_generation_q[VISIT_LATENCY-2:0], kill_ingress_visit_q.generation};
     end
   end
 
@@ -186,8 +186,8 @@ module erd_rate_kill_chk
       result_seen_q <= result_seen_q || result_live;
       kill_any_q <= kill_all_global_q || kill_all_session_q != '0 || kill_all_account_q != '0;
       fresh_result_q <= walker_start || (fresh_result_q && !result_live);
-      fresh_launch_q <= walker_start || (fresh_launch_q && !ingress_kill_visit_taken);
-      if (ingress_kill_visit_taken || walker_restart) since_launch_q <= '0;
+      fresh_launch_q <= walker_start || (fresh_launch_q && !kill_walker_visit_taken);
+      if (kill_walker_visit_taken || walker_restart) since_launch_q <= '0;
       else if (since_launch_q != TAIL_WIDTH'(WALK_TAIL)) since_launch_q <= since_launch_q + 1'b1;
     end
   end
@@ -221,7 +221,7 @@ module erd_rate_kill_chk
       cancel_unshown_q <= cancel_unshown_q + UNSHOWN_WIDTH'(cancel_taken)
           - UNSHOWN_WIDTH'(cancel_shown);
       walk_sent_q <= kill_regs_walking_q && (walk_sent_q || cancel_taken);
-      if (ingress_kill_visit_taken) since_visit_q <= '0;
+      if (kill_walker_visit_taken) since_visit_q <= '0;
       else if (since_visit_q != TAIL_WIDTH'(WALK_TAIL)) since_visit_q <= since_visit_q + 1'b1;
     end
   end
@@ -232,20 +232,19 @@ module erd_rate_kill_chk
   outputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
-        kill_ingress_killed,
         kill_all_global_q,
         kill_all_session_q,
         kill_all_account_q,
         kill_regs_walking_q,
         kill_eval_session_rate_l3,
         kill_expo_refill_l1,
-        kill_ingress_visit_valid,
+        kill_ingress_visit_valid_q,
         kill_ingress_cancel_valid
       }
   ));
   visit_set_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_ingress_visit_valid |-> !$isunknown(
-      kill_ingress_visit
+  assert property (@(posedge clk) disable iff (!rst_n) kill_ingress_visit_valid_q |-> !$isunknown(
+      kill_ingress_visit_q
   ));
   cancel_record_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) kill_ingress_cancel_valid |-> !$isunknown(
@@ -287,20 +286,7 @@ module erd_rate_kill_chk
       kill_all_account_q
   ));
 
-  // KILL SAMPLE
-  killed_global_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      kill_all_global_q |-> kill_ingress_killed == KILL_GLOBAL);
-  killed_session_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !kill_all_global_q && ingress_kill_session_q < SESSION_FIELD_WIDTH'(SESSIONS)
-      && kill_all_session_q[ingress_kill_session_q[SESSION_INDEX_WIDTH-1:0]]
-      |-> kill_ingress_killed == KILL_SESSION);
-  killed_none_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      kill_ingress_killed == KILL_NONE |-> !kill_all_global_q
-      && (ingress_kill_account_q >= ACCOUNT_FIELD_WIDTH'(ACCOUNTS)
-      || !kill_all_account_q[ingress_kill_account_q[ACCOUNT_INDEX_WIDTH-1:0]]));
+  // NEW KILLS
   session_rise_a :
   assert property (@(posedge clk) disable iff (!rst_n) write_session_rise |-> kill_walker_rise);
   rise_walks_a :
@@ -311,7 +297,7 @@ module erd_rate_kill_chk
   assert property (@(posedge clk) disable iff (!rst_n) walker_credit_q <= CREDITS);
   credit_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_kill_visit_taken |-> walker_credit_q != '0);
+      kill_walker_visit_taken |-> walker_credit_q != '0);
   credit_sum_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_sum == (CREDIT_WIDTH + 2)'(CANCEL_QUEUE_DEPTH));
@@ -319,7 +305,11 @@ module erd_rate_kill_chk
   // VISITS
   visit_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_kill_visit_taken |-> kill_ingress_visit_valid && window_end);
+      kill_walker_visit_taken |-> kill_ingress_visit_valid_q && window_end);
+  visit_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_walker_visit_taken == visit_taken);
+  write_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_walker_write_taken == open_write_taken);
   visit_returns_a :
   assert property (@(posedge clk) disable iff (!rst_n) visit_result == taken_q[VISIT_LATENCY-1]);
   visit_result_phase_a :
@@ -331,7 +321,7 @@ module erd_rate_kill_chk
   assert property (@(posedge clk) disable iff (!rst_n) visit_result |-> walker_active_q);
   visit_tag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kill_ingress_visit_valid |-> kill_ingress_visit.generation == kill_otable_visit_generation_q);
+      kill_ingress_visit_valid_q |-> kill_ingress_visit_q.generation == kill_otable_visit_generation_q);
   generation_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_otable_visit_generation_q != $past(
@@ -353,14 +343,14 @@ module erd_rate_kill_chk
       && walker_next_q[OPEN_SET_WIDTH-1:0] == $past(result_set) + 1'b1);
   idle_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !walker_active_q |-> !kill_ingress_visit_valid);
+      !walker_active_q |-> !kill_ingress_visit_valid_q);
 
   // VISIT ORDER
   // A walk from idle begins at set 0, and the results of visits that were not dropped move through
   // the sets in ascending order, one set at a time. The queue keeps result order.
   start_set_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_kill_visit_taken && fresh_launch_q |-> kill_ingress_visit.set == '0);
+      kill_walker_visit_taken && fresh_launch_q |-> kill_ingress_visit_q.set == '0);
   first_result_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_live && fresh_result_q |-> result_set == '0);
@@ -377,7 +367,7 @@ module erd_rate_kill_chk
   // A WRITE takes the slot in place of a visit, so the walker launches nothing in its cycle.
   write_rearm_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_write_taken && kill_any_q |-> walker_restart && !ingress_kill_visit_taken);
+      open_write_taken && kill_any_q |-> walker_restart && !kill_walker_visit_taken);
   write_lap_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       open_write_taken && kill_any_q |=> walker_active_q && kill_regs_walking_q

@@ -9,7 +9,7 @@ module erd_kill_walker_prop
     input logic                                  kill_walker_any_q,
     input logic                                  ingress_open_rise,
     input logic                                  report_slot_free,
-    input logic                                  ingress_kill_write_taken,
+    input logic                                  kill_walker_write_taken,
     input logic                                  otable_kill_visit_mark_l5,
     input logic [LEFT_WIDTH-1:0]                 otable_kill_visit_left_l5,
     input logic                                  otable_kill_rewalk_l5,
@@ -44,9 +44,9 @@ module erd_kill_walker_prop
   assign result_phase = phase_q[1];
 
   // UNIT
-  logic         kill_ingress_visit_valid;
-  visit_t       kill_ingress_visit;
-  logic         ingress_kill_visit_taken;
+  logic         kill_ingress_visit_valid_q;
+  visit_t       kill_ingress_visit_q;
+  logic         kill_walker_visit_taken;
   logic         kill_otable_visit_generation_q;
   logic         otable_kill_visit_valid_l5;
   logic         kill_ingress_cancel_valid;
@@ -58,10 +58,10 @@ module erd_kill_walker_prop
       .rst_n                         (rst_n),
       .kill_walker_rise              (kill_walker_rise),
       .kill_walker_any_q             (kill_walker_any_q),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .kill_walker_visit_taken       (kill_walker_visit_taken),
+      .kill_walker_write_taken       (kill_walker_write_taken),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
@@ -85,11 +85,11 @@ module erd_kill_walker_prop
     else if (ingress_open_rise) ingress_open_q <= 1'b1;
   end
 
-  assign ingress_kill_visit_taken = window_end && ingress_open_q && report_slot_free
-      && kill_ingress_visit_valid;
+  assign kill_walker_visit_taken = window_end && ingress_open_q && report_slot_free
+      && kill_ingress_visit_valid_q;
 
   always_comb begin
-    if (ingress_kill_write_taken) begin
+    if (kill_walker_write_taken) begin
       write_slot_m : assume (window_end && ingress_open_q && !report_slot_free);
     end
   end
@@ -105,7 +105,7 @@ module erd_kill_walker_prop
   logic restart;
 
   assign restart = kill_walker_rise
-      || (((result_phase && otable_kill_rewalk_l5) || ingress_kill_write_taken) && kill_walker_any_q);
+      || (((result_phase && otable_kill_rewalk_l5) || kill_walker_write_taken) && kill_walker_any_q);
 
   always_comb begin
     if (kill_regs_walking_q) no_rearm_m : assume (!restart);
@@ -126,11 +126,11 @@ module erd_kill_walker_prop
   launch_t result;
   logic result_live;
 
-  assign launch.taken = ingress_kill_visit_taken;
+  assign launch.taken = kill_walker_visit_taken;
   assign launch.revisit = u_kill_walker.revisiting;
   assign launch.last = u_kill_walker.flight_push.last;
-  assign launch.generation = kill_ingress_visit.generation;
-  assign launch.set = kill_ingress_visit.set;
+  assign launch.generation = kill_ingress_visit_q.generation;
+  assign launch.set = kill_ingress_visit_q.set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) launch_q <= '0;

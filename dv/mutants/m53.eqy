@@ -10,10 +10,10 @@ module erd_kill_walker_seen
     input  logic                               rst_n,
     input  logic                               kill_walker_rise,
     input  logic                               kill_walker_any_q,
-    output logic                               kill_ingress_visit_valid,
-    output visit_t                             kill_ingress_visit,
-    input  logic                               ingress_kill_visit_taken,
-    input  logic                               ingress_kill_write_taken,
+    output logic                               kill_ingress_visit_valid_q,
+    output visit_t                             kill_ingress_visit_q,
+    input  logic                               kill_walker_visit_taken,
+    input  logic                               kill_walker_write_taken,
     output logic                               kill_otable_visit_generation_q,
     input  logic                               otable_kill_visit_valid_l5,
     input  logic                               otable_kill_visit_mark_l5,
@@ -36,10 +36,10 @@ module erd_kill_walker_seen
       .rst_n                         (reset_n),
       .kill_walker_rise              (kill_walker_rise),
       .kill_walker_any_q             (kill_walker_any_q),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .kill_walker_visit_taken       (kill_walker_visit_taken),
+      .kill_walker_write_taken       (kill_walker_write_taken),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
@@ -66,10 +66,10 @@ module erd_kill_walker_seen
     input  logic                               rst_n,
     input  logic                               kill_walker_rise,
     input  logic                               kill_walker_any_q,
-    output logic                               kill_ingress_visit_valid,
-    output visit_t                             kill_ingress_visit,
-    input  logic                               ingress_kill_visit_taken,
-    input  logic                               ingress_kill_write_taken,
+    output logic                               kill_ingress_visit_valid_q,
+    output visit_t                             kill_ingress_visit_q,
+    input  logic                               kill_walker_visit_taken,
+    input  logic                               kill_walker_write_taken,
     output logic                               kill_otable_visit_generation_q,
     input  logic                               otable_kill_visit_valid_l5,
     input  logic                               otable_kill_visit_mark_l5,
@@ -92,10 +92,10 @@ module erd_kill_walker_seen
       .rst_n                         (reset_n),
       .kill_walker_rise              (kill_walker_rise),
       .kill_walker_any_q             (kill_walker_any_q),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .kill_walker_visit_taken       (kill_walker_visit_taken),
+      .kill_walker_write_taken       (kill_walker_write_taken),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),

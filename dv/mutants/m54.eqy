@@ -3,8 +3,8 @@
 # The token buckets are a stub on both sides. None of their inputs comes from the kill bits or the
 # walker, and their outputs leave the unit without entering either.
 # The gate cannot take an open-order WRITE or report a rewalk in the first cycle after a reset,
-# because ingress_kill_write_taken needs the ingress flop window_end_q and otable_kill_rewalk_l5 is
-# a flop of the open-order table, both reset to 0 by the same reset. The wrapper holds the two
+# because the WRITE grant needs the ingress flop ingress_kill_slot_idle_q and otable_kill_rewalk_l5
+# is a flop of the open-order table, both reset to 0 by the same reset. The wrapper holds the two
 # inputs low in that cycle and leaves them free in every other.
 
 [gold]
@@ -45,8 +45,6 @@ module erd_rate_kill_seen
     input  logic            [TOD_WIDTH-1:0]       expo_kill_bucket_time_w3,
     output logic            [TOKEN_WIDTH:0]       kill_expo_refill_l1,
     input  logic  [SESSION_FIELD_WIDTH-1:0]       ingress_kill_session_q,
-    input  logic  [ACCOUNT_FIELD_WIDTH-1:0]       ingress_kill_account_q,
-    output kill_e                                 kill_ingress_killed,
     input  logic                                  regs_kill_write_valid,
     input  kill_e                                 regs_kill_write_level,
     input  logic  [ACCOUNT_FIELD_WIDTH-1:0]       regs_kill_write_index,
@@ -58,10 +56,13 @@ module erd_rate_kill_seen
     output logic                                  kill_regs_walking_q,
     input  logic                                  eval_kill_accept_l4,
     output logic                                  kill_eval_session_rate_l3,
-    output logic                                  kill_ingress_visit_valid,
-    output visit_t                                kill_ingress_visit,
-    input  logic                                  ingress_kill_visit_taken,
-    input  logic                                  ingress_kill_write_taken,
+    output logic                                  kill_ingress_visit_valid_q,
+    output visit_t                                kill_ingress_visit_q,
+    input  logic                                  s_report_tvalid,
+    input  logic                                  ingress_kill_slot_idle_q,
+    input  logic                                  regs_ingress_open_q,
+    input  logic                                  regs_ingress_access_valid,
+    input  access_t                               regs_ingress_access,
     output logic                                  kill_otable_visit_generation_q,
     input  logic                                  otable_kill_visit_valid_l5,
     input  logic                                  otable_kill_visit_mark_l5,
@@ -97,8 +98,6 @@ module erd_rate_kill_seen
       .expo_kill_bucket_time_w3      (expo_kill_bucket_time_w3),
       .kill_expo_refill_l1           (kill_expo_refill_l1),
       .ingress_kill_session_q        (ingress_kill_session_q),
-      .ingress_kill_account_q        (ingress_kill_account_q),
-      .kill_ingress_killed           (kill_ingress_killed),
       .regs_kill_write_valid         (regs_kill_write_valid),
       .regs_kill_write_level         (regs_kill_write_level),
       .regs_kill_write_index         (regs_kill_write_index),
@@ -110,10 +109,13 @@ module erd_rate_kill_seen
       .kill_regs_walking_q           (kill_regs_walking_q),
       .eval_kill_accept_l4           (eval_kill_accept_l4),
       .kill_eval_session_rate_l3     (kill_eval_session_rate_l3),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken && released_q),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .s_report_tvalid               (s_report_tvalid),
+      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q && released_q),
+      .regs_ingress_open_q           (regs_ingress_open_q),
+      .regs_ingress_access_valid     (regs_ingress_access_valid),
+      .regs_ingress_access           (regs_ingress_access),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
@@ -168,8 +170,6 @@ module erd_rate_kill_seen
     input  logic            [TOD_WIDTH-1:0]       expo_kill_bucket_time_w3,
     output logic            [TOKEN_WIDTH:0]       kill_expo_refill_l1,
     input  logic  [SESSION_FIELD_WIDTH-1:0]       ingress_kill_session_q,
-    input  logic  [ACCOUNT_FIELD_WIDTH-1:0]       ingress_kill_account_q,
-    output kill_e                                 kill_ingress_killed,
     input  logic                                  regs_kill_write_valid,
     input  kill_e                                 regs_kill_write_level,
     input  logic  [ACCOUNT_FIELD_WIDTH-1:0]       regs_kill_write_index,
@@ -181,10 +181,13 @@ module erd_rate_kill_seen
     output logic                                  kill_regs_walking_q,
     input  logic                                  eval_kill_accept_l4,
     output logic                                  kill_eval_session_rate_l3,
-    output logic                                  kill_ingress_visit_valid,
-    output visit_t                                kill_ingress_visit,
-    input  logic                                  ingress_kill_visit_taken,
-    input  logic                                  ingress_kill_write_taken,
+    output logic                                  kill_ingress_visit_valid_q,
+    output visit_t                                kill_ingress_visit_q,
+    input  logic                                  s_report_tvalid,
+    input  logic                                  ingress_kill_slot_idle_q,
+    input  logic                                  regs_ingress_open_q,
+    input  logic                                  regs_ingress_access_valid,
+    input  access_t                               regs_ingress_access,
     output logic                                  kill_otable_visit_generation_q,
     input  logic                                  otable_kill_visit_valid_l5,
     input  logic                                  otable_kill_visit_mark_l5,
@@ -220,8 +223,6 @@ module erd_rate_kill_seen
       .expo_kill_bucket_time_w3      (expo_kill_bucket_time_w3),
       .kill_expo_refill_l1           (kill_expo_refill_l1),
       .ingress_kill_session_q        (ingress_kill_session_q),
-      .ingress_kill_account_q        (ingress_kill_account_q),
-      .kill_ingress_killed           (kill_ingress_killed),
       .regs_kill_write_valid         (regs_kill_write_valid),
       .regs_kill_write_level         (regs_kill_write_level),
       .regs_kill_write_index         (regs_kill_write_index),
@@ -233,10 +234,13 @@ module erd_rate_kill_seen
       .kill_regs_walking_q           (kill_regs_walking_q),
       .eval_kill_accept_l4           (eval_kill_accept_l4),
       .kill_eval_session_rate_l3     (kill_eval_session_rate_l3),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken && released_q),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .s_report_tvalid               (s_report_tvalid),
+      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q && released_q),
+      .regs_ingress_open_q           (regs_ingress_open_q),
+      .regs_ingress_access_valid     (regs_ingress_access_valid),
+      .regs_ingress_access           (regs_ingress_access),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
@@ -261,6 +265,7 @@ insbuf off
 nodefault
 gold-match clk
 gold-match rst_n
+gold-match s_report_*
 gold-match kill_*
 gold-match ingress_*
 gold-match otable_*

@@ -15,10 +15,10 @@ module erd_kill_walker
     input logic rst_n,
     input logic kill_walker_rise,
     input logic kill_walker_any_q,
-    output logic kill_ingress_visit_valid,
-    output visit_t kill_ingress_visit,
-    input logic ingress_kill_visit_taken,
-    input logic ingress_kill_write_taken,
+    output logic kill_ingress_visit_valid_q,
+    output visit_t kill_ingress_visit_q,
+    input logic kill_walker_visit_taken,
+    input logic kill_walker_write_taken,
     output logic kill_otable_visit_generation_q,
     input logic otable_kill_visit_valid_l5,
     input logic otable_kill_visit_mark_l5,
@@ -104,18 +104,16 @@ module erd_kill_writes_seen
     input logic [TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
     output logic [TOKEN_WIDTH:0] kill_expo_refill_l1,
     input logic [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    input logic [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
-    output kill_e kill_ingress_killed,
     output logic kill_all_global_q,
     output logic [ SESSIONS-1:0] kill_all_session_q,
     output logic [ ACCOUNTS-1:0] kill_all_account_q,
     output logic kill_regs_walking_q,
     input logic eval_kill_accept_l4,
     output logic kill_eval_session_rate_l3,
-    output logic kill_ingress_visit_valid,
-    output visit_t kill_ingress_visit,
-    input logic ingress_kill_visit_taken,
-    input logic ingress_kill_write_taken,
+    output logic kill_ingress_visit_valid_q,
+    output visit_t kill_ingress_visit_q,
+    input logic s_report_tvalid,
+    input logic ingress_kill_slot_idle_q,
     output logic kill_otable_visit_generation_q,
     input logic otable_kill_visit_valid_l5,
     input logic otable_kill_visit_mark_l5,
@@ -201,8 +199,6 @@ module erd_kill_writes_seen
       .expo_kill_bucket_time_w3      (expo_kill_bucket_time_w3),
       .kill_expo_refill_l1           (kill_expo_refill_l1),
       .ingress_kill_session_q        (ingress_kill_session_q),
-      .ingress_kill_account_q        (ingress_kill_account_q),
-      .kill_ingress_killed           (kill_ingress_killed),
       .regs_kill_write_valid         (regs_kill_write_valid),
       .regs_kill_write_level         (regs_kill_write_level),
       .regs_kill_write_index         (regs_kill_write_index),
@@ -214,10 +210,13 @@ module erd_kill_writes_seen
       .kill_regs_walking_q           (kill_regs_walking_q),
       .eval_kill_accept_l4           (eval_kill_accept_l4),
       .kill_eval_session_rate_l3     (kill_eval_session_rate_l3),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .s_report_tvalid               (s_report_tvalid),
+      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q),
+      .regs_ingress_open_q           (regs_ingress_open_q),
+      .regs_ingress_access_valid     (regs_ingress_access_valid),
+      .regs_ingress_access           (regs_ingress_access),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
@@ -236,8 +235,8 @@ setundef -init -zero
 expose -evert t:erd_kill_walker
 delete =erd_kill_walker
 cd erd_kill_writes_seen
-rename u_rate_kill.u_kill_walker.kill_ingress_visit_valid walker_kill_ingress_visit_valid
-rename u_rate_kill.u_kill_walker.kill_ingress_visit walker_kill_ingress_visit
+rename u_rate_kill.u_kill_walker.kill_ingress_visit_valid_q walker_kill_ingress_visit_valid_q
+rename u_rate_kill.u_kill_walker.kill_ingress_visit_q walker_kill_ingress_visit_q
 rename u_rate_kill.u_kill_walker.kill_otable_visit_generation_q walker_kill_otable_visit_generation_q
 rename u_rate_kill.u_kill_walker.kill_ingress_cancel_valid walker_kill_ingress_cancel_valid
 rename u_rate_kill.u_kill_walker.kill_ingress_cancel_record walker_kill_ingress_cancel_record
@@ -254,10 +253,10 @@ module erd_kill_walker
     input logic rst_n,
     input logic kill_walker_rise,
     input logic kill_walker_any_q,
-    output logic kill_ingress_visit_valid,
-    output visit_t kill_ingress_visit,
-    input logic ingress_kill_visit_taken,
-    input logic ingress_kill_write_taken,
+    output logic kill_ingress_visit_valid_q,
+    output visit_t kill_ingress_visit_q,
+    input logic kill_walker_visit_taken,
+    input logic kill_walker_write_taken,
     output logic kill_otable_visit_generation_q,
     input logic otable_kill_visit_valid_l5,
     input logic otable_kill_visit_mark_l5,
@@ -343,18 +342,16 @@ module erd_kill_writes_seen
     input logic [TOD_WIDTH-1:0] expo_kill_bucket_time_w3,
     output logic [TOKEN_WIDTH:0] kill_expo_refill_l1,
     input logic [SESSION_FIELD_WIDTH-1:0] ingress_kill_session_q,
-    input logic [ACCOUNT_FIELD_WIDTH-1:0] ingress_kill_account_q,
-    output kill_e kill_ingress_killed,
     output logic kill_all_global_q,
     output logic [ SESSIONS-1:0] kill_all_session_q,
     output logic [ ACCOUNTS-1:0] kill_all_account_q,
     output logic kill_regs_walking_q,
     input logic eval_kill_accept_l4,
     output logic kill_eval_session_rate_l3,
-    output logic kill_ingress_visit_valid,
-    output visit_t kill_ingress_visit,
-    input logic ingress_kill_visit_taken,
-    input logic ingress_kill_write_taken,
+    output logic kill_ingress_visit_valid_q,
+    output visit_t kill_ingress_visit_q,
+    input logic s_report_tvalid,
+    input logic ingress_kill_slot_idle_q,
     output logic kill_otable_visit_generation_q,
     input logic otable_kill_visit_valid_l5,
     input logic otable_kill_visit_mark_l5,
@@ -440,8 +437,6 @@ module erd_kill_writes_seen
       .expo_kill_bucket_time_w3      (expo_kill_bucket_time_w3),
       .kill_expo_refill_l1           (kill_expo_refill_l1),
       .ingress_kill_session_q        (ingress_kill_session_q),
-      .ingress_kill_account_q        (ingress_kill_account_q),
-      .kill_ingress_killed           (kill_ingress_killed),
       .regs_kill_write_valid         (regs_kill_write_valid),
       .regs_kill_write_level         (regs_kill_write_level),
       .regs_kill_write_index         (regs_kill_write_index),
@@ -453,10 +448,13 @@ module erd_kill_writes_seen
       .kill_regs_walking_q           (kill_regs_walking_q),
       .eval_kill_accept_l4           (eval_kill_accept_l4),
       .kill_eval_session_rate_l3     (kill_eval_session_rate_l3),
-      .kill_ingress_visit_valid      (kill_ingress_visit_valid),
-      .kill_ingress_visit            (kill_ingress_visit),
-      .ingress_kill_visit_taken      (ingress_kill_visit_taken),
-      .ingress_kill_write_taken      (ingress_kill_write_taken),
+      .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
+      .kill_ingress_visit_q          (kill_ingress_visit_q),
+      .s_report_tvalid               (s_report_tvalid),
+      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q),
+      .regs_ingress_open_q           (regs_ingress_open_q),
+      .regs_ingress_access_valid     (regs_ingress_access_valid),
+      .regs_ingress_access           (regs_ingress_access),
       .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
       .otable_kill_visit_valid_l5    (otable_kill_visit_valid_l5),
       .otable_kill_visit_mark_l5     (otable_kill_visit_mark_l5),
@@ -475,8 +473,8 @@ setundef -init -zero
 expose -evert t:erd_kill_walker
 delete =erd_kill_walker
 cd erd_kill_writes_seen
-rename u_rate_kill.u_kill_walker.kill_ingress_visit_valid walker_kill_ingress_visit_valid
-rename u_rate_kill.u_kill_walker.kill_ingress_visit walker_kill_ingress_visit
+rename u_rate_kill.u_kill_walker.kill_ingress_visit_valid_q walker_kill_ingress_visit_valid_q
+rename u_rate_kill.u_kill_walker.kill_ingress_visit_q walker_kill_ingress_visit_q
 rename u_rate_kill.u_kill_walker.kill_otable_visit_generation_q walker_kill_otable_visit_generation_q
 rename u_rate_kill.u_kill_walker.kill_ingress_cancel_valid walker_kill_ingress_cancel_valid
 rename u_rate_kill.u_kill_walker.kill_ingress_cancel_record walker_kill_ingress_cancel_record
@@ -492,6 +490,7 @@ nodefault
 gold-match clk
 gold-match rst_n
 gold-match s_axil_*
+gold-match s_report_*
 gold-match regs_*
 gold-match kill_*
 gold-match ingress_*
