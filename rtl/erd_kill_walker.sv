@@ -232,12 +232,20 @@ module erd_kill_walker
       cancel_push_record.client_data
   );
 
-  logic [CANCEL_KEY_WIDTH-1:0] cancel_pop_keys;
-  // Credits guarantee room, which the checker verifies on these.
+  logic [CANCEL_KEY_WIDTH-1:0] cancel_head_q;
+  logic [CANCEL_KEY_WIDTH-1:0] cancel_rest_keys;
+  logic cancel_head_free;
+  logic cancel_head_load;
+  logic cancel_rest_valid;
+  logic cancel_rest_push;
+  logic cancel_rest_pop;
+  logic [CREDIT_WIDTH-1:0] cancel_rest_count;
+  // The credits bound the whole queue, which the checker verifies on these.
   // verilator lint_off UNUSEDSIGNAL
   logic cancel_push_ready;
   logic [CREDIT_WIDTH-1:0] cancel_fill_count;
-  logic [CREDIT_WIDTH-1:0] cancel_free_count;
+  logic cancel_rest_ready;
+  logic [CREDIT_WIDTH-1:0] cancel_rest_free;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -251,23 +259,44 @@ module erd_kill_walker
     cancel_push_record.client_order_id = otable_kill_visit_entry_l5.client_order_id;
   end
 
+  // The oldest cancel waits in a head register of its own, so ingress samples flops. The FIFO
+  // behind it keeps the rest, and together they give the order and timing of one first-word
+  // fall-through queue of CANCEL_QUEUE_DEPTH entries.
+  assign cancel_pop = kill_ingress_cancel_valid && ingress_kill_cancel_ready;
+  assign cancel_head_free = !kill_ingress_cancel_valid || cancel_pop;
+  assign cancel_rest_pop = cancel_head_free && cancel_rest_valid;
+  assign cancel_rest_push = visit_mark && !(cancel_head_free && !cancel_rest_valid);
+  assign cancel_head_load = cancel_head_free && (cancel_rest_valid || visit_mark);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_ingress_cancel_valid <= 1'b0;
+    else kill_ingress_cancel_valid <= !cancel_head_free || cancel_rest_valid || visit_mark;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_head_load) begin
+      cancel_head_q <= cancel_rest_valid ? cancel_rest_keys : cancel_push_record[CANCEL_KEY_WIDTH-1:0];
+    end
+  end
+
   erd_fifo #(
       .DEPTH(CANCEL_QUEUE_DEPTH),
       .WIDTH(CANCEL_KEY_WIDTH)
   ) u_cancel_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(visit_mark),
-      .push_ready(cancel_push_ready),
+      .push_valid(cancel_rest_push),
+      .push_ready(cancel_rest_ready),
       .push_data (cancel_push_record[CANCEL_KEY_WIDTH-1:0]),
-      .pop_valid (kill_ingress_cancel_valid),
-      .pop_ready (ingress_kill_cancel_ready),
-      .pop_data  (cancel_pop_keys),
-      .fill_count(cancel_fill_count),
-      .free_count(cancel_free_count)
+      .pop_valid (cancel_rest_valid),
+      .pop_ready (cancel_rest_pop),
+      .pop_data  (cancel_rest_keys),
+      .fill_count(cancel_rest_count),
+      .free_count(cancel_rest_free)
   );
 
-  assign cancel_pop = kill_ingress_cancel_valid && ingress_kill_cancel_ready;
-  assign kill_ingress_cancel_record = order_beat0_t'($bits(order_beat0_t)'(cancel_pop_keys));
+  assign cancel_fill_count = cancel_rest_count + CREDIT_WIDTH'(kill_ingress_cancel_valid);
+  assign cancel_push_ready = cancel_fill_count < CREDITS;
+  assign kill_ingress_cancel_record = order_beat0_t'($bits(order_beat0_t)'(cancel_head_q));
 
 endmodule
