@@ -4,6 +4,9 @@
 # range check of KILL_ACCOUNT_INDEX. The token buckets are a stub on both sides, as in m54.eqy.
 # The walker is cut at its ports: its inputs are compared, and its outputs enter both sides as the
 # same free values.
+# The report-slot grants of the unit feed only the walker and share no logic with the kill bits.
+# The wrapper holds ingress_kill_slot_idle_q low, so both grants are 0 on both sides. The grants
+# used to be free inputs passed straight to the walker, so the proof compared no more of them then.
 
 [gold]
 read_slang -D ERD_SIZE_FORMAL gold/rtl/erd_pkg.sv gold/rtl/erd_phase_ring.sv gold/rtl/erd_axil_slave.sv gold/rtl/erd_regs.sv gold/rtl/erd_sync.sv gold/rtl/erd_rate_kill.sv --top erd_kill_writes_seen <<EOT
@@ -113,7 +116,6 @@ module erd_kill_writes_seen
     output logic kill_ingress_visit_valid_q,
     output visit_t kill_ingress_visit_q,
     input logic s_report_tvalid,
-    input logic ingress_kill_slot_idle_q,
     output logic kill_otable_visit_generation_q,
     input logic otable_kill_visit_valid_l5,
     input logic otable_kill_visit_mark_l5,
@@ -213,7 +215,7 @@ module erd_kill_writes_seen
       .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
       .kill_ingress_visit_q          (kill_ingress_visit_q),
       .s_report_tvalid               (s_report_tvalid),
-      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q),
+      .ingress_kill_slot_idle_q      (1'b0),
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
@@ -351,7 +353,6 @@ module erd_kill_writes_seen
     output logic kill_ingress_visit_valid_q,
     output visit_t kill_ingress_visit_q,
     input logic s_report_tvalid,
-    input logic ingress_kill_slot_idle_q,
     output logic kill_otable_visit_generation_q,
     input logic otable_kill_visit_valid_l5,
     input logic otable_kill_visit_mark_l5,
@@ -451,7 +452,7 @@ module erd_kill_writes_seen
       .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
       .kill_ingress_visit_q          (kill_ingress_visit_q),
       .s_report_tvalid               (s_report_tvalid),
-      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q),
+      .ingress_kill_slot_idle_q      (1'b0),
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
