@@ -241,10 +241,11 @@ tells them apart.
 
 A cancel reject rearms the walker from its L5 result (``otable_kill_rewalk_l5``), because only the
 round knows whether the report hit an entry. A WRITE of the open-order table needs nothing from the
-round, so ``erd_ingress`` flags it to the walker in the cycle in which it takes the report slot
-(``ingress_kill_write_taken``), and the new lap begins there. No visit is launched in that cycle, so
-every visit of the new lap follows the WRITE in the report lane and reads the written row, from the
-history or through the round W+3 cover rule when it is close behind.
+round, so ``erd_rate_kill`` sees it in the cycle in which it takes the report slot
+(``kill_walker_write_taken``, from the same slot flop of ``erd_ingress`` and ``s_report_tvalid``),
+and the new lap begins there. No visit is launched in that cycle, so every visit of the new lap
+follows the WRITE in the report lane and reads the written row, from the history or through the
+round W+3 cover rule when it is close behind.
 
 A visit that is not dropped marks at most one entry, and a dropped one marks none. Each round
 therefore still makes at most one write-back, one history push and one audit record on the report

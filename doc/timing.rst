@@ -424,8 +424,8 @@ Paths between layout tops
 
 A path that leaves one layout top without passing a flop and ends at flops in another top is timed
 in both layouts. Each layout must see the same split point on it, or the two together can take
-more than the period. Inside a unit the chained kept tops are split as above. One path crosses two
-units. ``expo_eval_flags_l3`` leaves ``erd_exposure`` from the L2 registers through
+more than the period. Inside a unit the chained kept tops are split as above. One path that crosses
+two units is split. ``expo_eval_flags_l3`` leaves ``erd_exposure`` from the L2 registers through
 ``erd_exposure_update`` and the flag logic of the unit, and reaches the decision flops of
 ``erd_check_eval`` through its reason logic.
 
@@ -476,6 +476,31 @@ netlist misses by 553.6 ps from ``ingress_all_order_w2[248]`` to
 ``u_static_checks.reference_age_w2[63]``, with or without the fragment. The quick synthesis maps
 the unit without its port delays, and the layout of ``erd_check_eval`` on the default delays met
 setup.
+
+The ports between ``erd_ingress`` and ``erd_rate_kill`` need no split, because every one of them
+has a flop on one side:
+
+* The kill bits reach ``erd_ingress`` from their flops (``kill_all_global_q``,
+  ``kill_all_session_q`` and ``kill_all_account_q``), and ingress selects the bit of the session and
+  account that it sampled from the first beat.
+* The walker registers its offer (``kill_ingress_visit_valid_q`` and ``kill_ingress_visit_q``) from
+  its next state. The oldest gate cancel waits in a head register in front of the cancel queue, so
+  ``kill_ingress_cancel_valid`` and ``kill_ingress_cancel_record`` are flops, and
+  ``ingress_kill_cancel_ready`` is the inverted output of a flop of the egress skid buffer.
+* Both units decide the grants of the report slot from the same terms, so no grant crosses. They
+  are the ingress flop ``ingress_kill_slot_idle_q`` (the last phase of a window in which no report
+  has arrived before), ``regs_ingress_open_q``, ``regs_ingress_access_valid`` and
+  ``s_report_tvalid``. The last is a port of the gate, so its 706 ps input delay holds in the gate
+  and in both layouts.
+
+The access grant ``ingress_regs_access_taken`` still leaves ``erd_ingress`` without passing a flop.
+It is made from ``s_report_tvalid`` and ``regs_ingress_access_valid`` and ends at the access state
+of ``erd_regs``, and no split bounds it. A register does not fit there, because ``erd_regs`` ends a
+refused access, with its write response, in the cycle of the last offer. The path closes when
+``erd_regs`` decides its grant from ``ingress_kill_slot_idle_q``, ``regs_ingress_open_q`` and
+``s_report_tvalid`` as ``erd_rate_kill`` does. Note that ``regs_ingress_access`` is decoded in
+``erd_regs`` from the held write word, so the WRITE grant of ``erd_rate_kill`` and the report lane
+of ``erd_ingress`` still read logic of ``erd_regs``.
 
 Some paths cross two layout tops with a budget on one side only. In each, a kept combinational top
 meets a top with flops, whose layout keeps the default delays on the ports between them. The
