@@ -69,9 +69,12 @@ only when nothing newer holds the way.
 
 A visit chooses among markable ways, and some of them may be covered by round W+3 images. The
 merge therefore leaves out of the visit's candidates every way that round W+3 will cover in either
-outcome of its order (its order's target way and its report's hit or named way), and round W+3
-covers those ways in both outcomes: a rejected cancel or replace holds its entry's pre-image, and an
-access read holds the row it read. A visit of the same set in round W+3 is not left out, and it can
+outcome of its order: the way a cancel or replace matched and the report's hit or named way. Round
+W+3 covers those ways in both outcomes. A rejected cancel or replace holds its entry's pre-image, a
+report ahead of it that closes or rewrites the entry covers the way with its own image, and an
+access read holds the row it read. A new order leaves out no way. It writes a way that is free in
+the merged view, which is never a candidate, or a way that the report ahead frees, which the
+report's term leaves out already. A visit of the same set in round W+3 is not left out, and it can
 take one candidate by marking it. The first markable way of the L0 view is therefore always held,
 and so is the second unless a visit of the same set marked a candidate in round W+3.
 
