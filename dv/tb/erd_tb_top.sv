@@ -352,6 +352,7 @@ module erd_tb_top;
   `include "walk_matched_egress.svh"
   `include "state_rmw_overwrite.svh"
   `include "walk_report_starved.svh"
+  `include "walk_full_set_orders.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough

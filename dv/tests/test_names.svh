@@ -51,3 +51,6 @@
 `ERD_TEST(walk_matched_egress)
 `ERD_TEST(state_rmw_overwrite)
 `ERD_TEST(walk_report_starved)
+`ERD_TEST(walk_full_set_orders)
+`ERD_TEST(walk_full_set_one_order)
+`ERD_TEST(walk_full_set_revisit)
