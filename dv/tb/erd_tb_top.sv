@@ -353,6 +353,7 @@ module erd_tb_top;
   `include "state_rmw_overwrite.svh"
   `include "walk_report_starved.svh"
   `include "walk_full_set_orders.svh"
+  `include "audit_closed_cancel_side.svh"
 
   // WATCHDOG
   // A run without +TIMEOUT fails rather than taking a default bound, because a default large enough

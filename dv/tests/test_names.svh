@@ -54,3 +54,4 @@
 `ERD_TEST(walk_full_set_orders)
 `ERD_TEST(walk_full_set_one_order)
 `ERD_TEST(walk_full_set_revisit)
+`ERD_TEST(audit_closed_cancel_side)
