@@ -219,22 +219,23 @@ module erd_ref_price
   end
 
   // REGISTER READ RESPONSE
+  // Done is decided a cycle ahead from the read stage before the last, so it leaves from one flop.
   logic [READ_LATENCY-1:0] read_issue_q;
-  logic write_done_q;
+  logic done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_issue_q <= '0;
-      write_done_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
       read_issue_q <= {read_issue_q[READ_LATENCY-2:0], command_issue && command_read};
-      write_done_q <= command_issue && !command_read;
+      done_q <= (command_issue && !command_read) || read_issue_q[READ_LATENCY-2];
     end
   end
 
   assign price_regs_response = '{
           row: read_issue_q[READ_LATENCY-1] ? price_data : '0,
-          done: write_done_q || read_issue_q[READ_LATENCY-1]
+          done: done_q
       };
 
 endmodule

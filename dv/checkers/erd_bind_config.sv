@@ -86,5 +86,9 @@ bind erd_ref_price erd_ref_price_chk u_erd_ref_price_chk (
     .feed_to_arriving      (feed_to_arriving),
     .feed_to_landing       (feed_to_landing),
     .arriving_valid_q      (arriving_valid_q),
-    .landing_valid_q       (landing_valid_q)
+    .landing_valid_q       (landing_valid_q),
+    .command_issue         (command_issue),
+    .command_read          (command_read),
+    .read_done             (read_issue_q[READ_LATENCY-1]),
+    .response_done         (price_regs_response.done)
 );

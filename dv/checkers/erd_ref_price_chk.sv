@@ -18,7 +18,11 @@ module erd_ref_price_chk
     input logic feed_to_arriving,
     input logic feed_to_landing,
     input logic arriving_valid_q,
-    input logic landing_valid_q
+    input logic landing_valid_q,
+    input logic command_issue,
+    input logic command_read,
+    input logic read_done,
+    input logic response_done
 );
 
   // verilator lint_off SYNCASYNCNET  // disable iff samples the asynchronous reset on the clock
@@ -42,6 +46,11 @@ module erd_ref_price_chk
   landing_arriving_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       feed_to_landing && phase == PHASE_REPORT_WRITE |-> !arriving_valid_q);
+
+  // REPLY
+  done_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      response_done == ($past(command_issue && !command_read) || read_done));
   // verilator lint_on SYNCASYNCNET
 
 endmodule
