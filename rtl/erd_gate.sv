@@ -102,13 +102,12 @@ module erd_gate
   logic kill_regs_walking_q;
 
   // REPORT-LANE FILL-INS
-  logic ingress_kill_slot_idle_q;
+  logic ingress_all_slot_idle_q;
   logic kill_ingress_visit_valid_q;
   visit_t kill_ingress_visit_q;
   logic kill_otable_visit_generation_q;
   logic regs_ingress_access_valid;
   access_t regs_ingress_access;
-  logic ingress_regs_access_taken;
   logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q;
 
   // GATE CANCELS
@@ -210,12 +209,11 @@ module erd_gate
       .kill_all_global_q         (kill_all_global_q),
       .kill_all_session_q        (kill_all_session_q),
       .kill_all_account_q        (kill_all_account_q),
-      .ingress_kill_slot_idle_q  (ingress_kill_slot_idle_q),
+      .ingress_all_slot_idle_q   (ingress_all_slot_idle_q),
       .kill_ingress_visit_valid_q(kill_ingress_visit_valid_q),
       .kill_ingress_visit_q      (kill_ingress_visit_q),
       .regs_ingress_access_valid (regs_ingress_access_valid),
       .regs_ingress_access       (regs_ingress_access),
-      .ingress_regs_access_taken (ingress_regs_access_taken),
       .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
       .kill_ingress_cancel_record(kill_ingress_cancel_record),
       .ingress_kill_cancel_ready (ingress_kill_cancel_ready),
@@ -264,7 +262,8 @@ module erd_gate
       .regs_ingress_open_q      (regs_ingress_open_q),
       .regs_ingress_access_valid(regs_ingress_access_valid),
       .regs_ingress_access      (regs_ingress_access),
-      .ingress_regs_access_taken(ingress_regs_access_taken),
+      .s_report_tvalid          (s_report_tvalid),
+      .ingress_all_slot_idle_q  (ingress_all_slot_idle_q),
       .regs_state_write_row_q   (regs_state_write_row_q),
       .otable_regs_read_valid_a1(otable_regs_read_valid_l5),
       .otable_regs_read_row_a1  (otable_regs_read_row_l5),
@@ -451,7 +450,7 @@ module erd_gate
       .eval_kill_accept_l4        (eval_kill_accept_l4),
       .kill_eval_session_rate_l3  (kill_eval_session_rate_l3),
       .s_report_tvalid            (s_report_tvalid),
-      .ingress_kill_slot_idle_q   (ingress_kill_slot_idle_q),
+      .ingress_all_slot_idle_q    (ingress_all_slot_idle_q),
       .regs_ingress_open_q        (regs_ingress_open_q),
       .regs_ingress_access_valid  (regs_ingress_access_valid),
       .regs_ingress_access        (regs_ingress_access),

@@ -41,12 +41,11 @@ module erd_ingress
     input  logic [           ACCOUNTS-1:0] kill_all_account_q,
 
     // REPORT-LANE FILL-INS
-    output logic    ingress_kill_slot_idle_q,
+    output logic    ingress_all_slot_idle_q,
     input  logic    kill_ingress_visit_valid_q,
     input  visit_t  kill_ingress_visit_q,
     input  logic    regs_ingress_access_valid,
     input  access_t regs_ingress_access,
-    output logic    ingress_regs_access_taken,
 
     // GATE CANCELS
     input  logic         kill_ingress_cancel_valid,
@@ -135,6 +134,7 @@ module erd_ingress
   logic                                 report_slot_idle_d;
   logic                                 report_slot_free;
   logic                                 report_visit_taken;
+  logic                                 report_access_taken;
   lane_t                                report_fill_record;
   lane_t                                report_w1_d;
   lane_t                                report_w1_q;
@@ -417,19 +417,19 @@ module erd_ingress
 
   // REPORT-LANE FILL-INS
   // The slot flop marks a last phase with no report earlier in the window, where report_ready_q is
-  // set as well. erd_rate_kill decides its own grants from this flop and s_report_tvalid, so the
-  // rule must stay the same in both units.
+  // set as well. erd_rate_kill and erd_regs decide their own grants from this flop and
+  // s_report_tvalid, so the rule must stay the same in all three units.
   // A waiting table command goes ahead of a visit, so its slot depends only on report arrivals.
   // Init owns every table slot, so no fill-in goes out before the streams open.
   assign report_slot_idle_d = window_phase == LAST_PHASE - 1'b1 && !report_started_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ingress_kill_slot_idle_q <= 1'b0;
-    else ingress_kill_slot_idle_q <= report_slot_idle_d;
+    if (!rst_n) ingress_all_slot_idle_q <= 1'b0;
+    else ingress_all_slot_idle_q <= report_slot_idle_d;
   end
 
-  assign report_slot_free = ingress_kill_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
-  assign ingress_regs_access_taken = report_slot_free && regs_ingress_access_valid;
+  assign report_slot_free = ingress_all_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
+  assign report_access_taken = report_slot_free && regs_ingress_access_valid;
   assign report_visit_taken = report_slot_free && kill_ingress_visit_valid_q
       && !regs_ingress_access_valid;
 
@@ -449,8 +449,7 @@ module erd_ingress
     end
   end
 
-  assign report_w1_d = report_visit_taken || ingress_regs_access_taken
-      ? report_fill_record : report_w0_d;
+  assign report_w1_d = report_visit_taken || report_access_taken ? report_fill_record : report_w0_d;
 
   // REPORT LANE
   always_ff @(posedge clk or negedge rst_n) begin

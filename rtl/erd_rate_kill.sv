@@ -36,7 +36,7 @@ module erd_rate_kill
 
     // REPORT SLOT
     input logic    s_report_tvalid,
-    input logic    ingress_kill_slot_idle_q,
+    input logic    ingress_all_slot_idle_q,
     input logic    regs_ingress_open_q,
     input logic    regs_ingress_access_valid,
     // Only the command and the table of an access are read.
@@ -137,7 +137,7 @@ module erd_rate_kill
   logic kill_walker_visit_taken;
   logic kill_walker_write_taken;
 
-  assign slot_free = ingress_kill_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
+  assign slot_free = ingress_all_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
   assign kill_walker_visit_taken = slot_free && kill_ingress_visit_valid_q
       && !regs_ingress_access_valid;
   assign kill_walker_write_taken = slot_free && regs_ingress_access_valid

@@ -36,7 +36,8 @@ module erd_regs
     // STATE TABLE ACCESS
     output logic                              regs_ingress_access_valid,
     output access_t                           regs_ingress_access,
-    input  logic                              ingress_regs_access_taken,
+    input  logic                              s_report_tvalid,
+    input  logic                              ingress_all_slot_idle_q,
     output logic    [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,
     input  logic                              otable_regs_read_valid_a1,
     input  logic    [  ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1,
@@ -339,6 +340,7 @@ module erd_regs
   logic                          table_failed;
   logic                          loop_read_valid;
   logic                          access_start;
+  logic                          access_taken;
   logic                          access_expired;
   logic                          loop_last_window;
   logic                          access_write_q;  // command of the waiting access, for ingress
@@ -357,9 +359,14 @@ module erd_regs
 
   assign access_start = write_command && !command_refused && !config_table;
 
+  // Ingress fills the report slot with the access on the same terms, from its own slot flop and
+  // the gate's report valid, so no grant crosses between the two units.
+  assign access_taken = ingress_all_slot_idle_q && regs_ingress_open_q && !s_report_tvalid &&
+      regs_ingress_access_valid;
+
   // A waiting access is offered at the end of each window, and the wait ends with the last offer
   // refused. An access taken in that cycle goes ahead.
-  assign access_expired = regs_ingress_access_valid && window_end && !ingress_regs_access_taken &&
+  assign access_expired = regs_ingress_access_valid && window_end && !access_taken &&
       window_count_q == LAST_OFFER;
   assign loop_last_window = window_end && window_count_q == LAST_LOOP_WINDOW;
 
@@ -437,7 +444,7 @@ module erd_regs
         ENGINE_ACCESS: begin
           if (!regs_ingress_access_valid) begin
             if (window_end) regs_ingress_access_valid <= 1'b1;
-          end else if (ingress_regs_access_taken) begin
+          end else if (access_taken) begin
             engine_q <= ENGINE_LOOP;
             regs_ingress_access_valid <= 1'b0;
             window_count_q <= '0;

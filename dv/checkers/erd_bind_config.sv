@@ -20,7 +20,7 @@ bind erd_regs erd_regs_chk u_erd_regs_chk (
     .regs_ingress_open_q      (regs_ingress_open_q),
     .regs_ingress_access_valid(regs_ingress_access_valid),
     .regs_ingress_access      (regs_ingress_access),
-    .ingress_regs_access_taken(ingress_regs_access_taken),
+    .access_taken             (access_taken),
     .regs_kill_write_valid    (regs_kill_write_valid),
     .regs_kill_write_level    (regs_kill_write_level),
     .regs_kill_write_mask     (regs_kill_write_mask),

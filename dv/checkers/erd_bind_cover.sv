@@ -51,7 +51,7 @@ bind erd_gate erd_cover u_erd_cover (
     .kill_otable_visit_generation_q(kill_otable_visit_generation_q),
     .regs_ingress_open_q       (regs_ingress_open_q),
     .regs_ingress_access_valid (regs_ingress_access_valid),
-    .ingress_regs_access_taken (ingress_regs_access_taken),
+    .access_taken              (u_regs.access_taken),
     .regs_all_epoch_q          (regs_all_epoch_q),
     .regs_tables_request       (regs_tables_request),
     .tables_regs_reply_q       (tables_regs_reply_q),

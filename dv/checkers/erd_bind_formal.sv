@@ -86,7 +86,7 @@ bind erd_regs erd_regs_formal_chk u_erd_regs_formal_chk (
     .phase_q                  (phase_q),
     .regs_ingress_open_q      (regs_ingress_open_q),
     .regs_ingress_access_valid(regs_ingress_access_valid),
-    .ingress_regs_access_taken(ingress_regs_access_taken),
+    .access_taken             (access_taken),
     .s_axil_bvalid            (s_axil_bvalid),
     .s_axil_bresp             (s_axil_bresp),
     .access_start             (access_start)

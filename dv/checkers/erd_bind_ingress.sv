@@ -31,7 +31,7 @@ bind erd_ingress erd_ingress_chk u_erd_ingress_chk (
     .report_visit_taken        (report_visit_taken),
     .regs_ingress_access_valid (regs_ingress_access_valid),
     .regs_ingress_access       (regs_ingress_access),
-    .ingress_regs_access_taken (ingress_regs_access_taken),
+    .report_access_taken       (report_access_taken),
     .kill_ingress_cancel_valid (kill_ingress_cancel_valid),
     .kill_ingress_cancel_record(kill_ingress_cancel_record),
     .ingress_kill_cancel_ready (ingress_kill_cancel_ready),

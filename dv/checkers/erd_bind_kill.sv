@@ -48,7 +48,8 @@ bind erd_rate_kill erd_rate_kill_chk u_erd_rate_kill_chk (
     .walker_flight_q           (u_kill_walker.flight_count),
     .cancel_push_ready         (u_kill_walker.cancel_push_ready),
     .cancel_fill_count         (u_kill_walker.cancel_fill_count),
-    .access_taken              (erd_gate.ingress_regs_access_taken),
+    .access_taken              (erd_gate.u_ingress.report_access_taken),
+    .regs_access_taken         (erd_gate.u_regs.access_taken),
     .visit_taken               (erd_gate.u_ingress.report_visit_taken),
     .access                    (erd_gate.regs_ingress_access)
 );

@@ -66,7 +66,7 @@ module erd_cover
     // CONTROL
     input logic                              regs_ingress_open_q,
     input logic                              regs_ingress_access_valid,
-    input logic                              ingress_regs_access_taken,
+    input logic                              access_taken,
     input logic            [EPOCH_WIDTH-1:0] regs_all_epoch_q,
     input table_request_t                    regs_tables_request,
     input table_reply_t                      tables_regs_reply_q,
@@ -319,11 +319,11 @@ module erd_cover
   logic access_refused;
   logic [REFUSAL_WIDTH-1:0] access_refusals_q;
 
-  assign access_refused = regs_ingress_access_valid && window_end && !ingress_regs_access_taken;
+  assign access_refused = regs_ingress_access_valid && window_end && !access_taken;
 
   always_ff @(posedge clk or negedge gate_rst_n) begin
     if (!gate_rst_n) access_refusals_q <= '0;
-    else if (!regs_ingress_access_valid || ingress_regs_access_taken) access_refusals_q <= '0;
+    else if (!regs_ingress_access_valid || access_taken) access_refusals_q <= '0;
     else if (access_refused) access_refusals_q <= access_refusals_q + 1'b1;
   end
 
@@ -695,9 +695,9 @@ module erd_cover
   cover property (window_start && ingress_all_report_w4.kind == EVENT_ACCESS
       && ingress_all_order_w4.kind == EVENT_ORDER);
   cover_access_waited :
-  cover property (ingress_regs_access_taken && access_refusals_q != '0);
+  cover property (access_taken && access_refusals_q != '0);
   cover_access_last_window :
-  cover property (ingress_regs_access_taken
+  cover property (access_taken
       && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1));
   cover_access_refused_at_bound :
   cover property (access_refused && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1)

@@ -42,7 +42,7 @@ module erd_ingress_chk
     input logic                         report_visit_taken,
     input logic                         regs_ingress_access_valid,
     input access_t                      regs_ingress_access,
-    input logic                         ingress_regs_access_taken,
+    input logic                         report_access_taken,
 
     input logic         kill_ingress_cancel_valid,
     input order_beat0_t kill_ingress_cancel_record,
@@ -200,7 +200,7 @@ module erd_ingress_chk
       egress_stall_q <= m_egress_tvalid && !m_egress_tready;
       order_first_q  <= order_first;
       visit_taken_q  <= report_visit_taken;
-      access_taken_q <= ingress_regs_access_taken;
+      access_taken_q <= report_access_taken;
       ref_fire_q     <= ref_fire;
     end
   end
@@ -250,7 +250,7 @@ module erd_ingress_chk
         s_ref_tready,
         m_egress_tvalid,
         report_visit_taken,
-        ingress_regs_access_taken,
+        report_access_taken,
         ingress_kill_cancel_ready,
         ingress_price_valid_q,
         ingress_kill_session_q,
@@ -407,12 +407,12 @@ module erd_ingress_chk
       && !regs_ingress_access_valid && regs_ingress_open_q && !report_started_q && !report_fire);
   access_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_regs_access_taken |-> window_end && regs_ingress_access_valid && regs_ingress_open_q
+      report_access_taken |-> window_end && regs_ingress_access_valid && regs_ingress_open_q
       && !report_started_q && !report_fire);
   access_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       window_end && regs_ingress_access_valid && regs_ingress_open_q && !report_started_q
-      && !report_fire |-> ingress_regs_access_taken);
+      && !report_fire |-> report_access_taken);
   visit_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       window_end && kill_ingress_visit_valid_q && !regs_ingress_access_valid && regs_ingress_open_q

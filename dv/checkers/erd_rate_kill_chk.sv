@@ -73,9 +73,10 @@ module erd_rate_kill_chk
     input logic cancel_push_ready,
     input logic [CREDIT_WIDTH-1:0] cancel_fill_count,
 
-    // Taken from the gate and from ingress, so the grants of ingress are seen apart from the
+    // Taken from ingress and the register block, so their grants are seen apart from the
     // walker's own. Only the command and the table id of the access are checked.
     input logic access_taken,
+    input logic regs_access_taken,
     input logic visit_taken,
     // verilator lint_off UNUSEDSIGNAL
     input access_t access
@@ -310,6 +311,8 @@ module erd_rate_kill_chk
   assert property (@(posedge clk) disable iff (!rst_n) kill_walker_visit_taken == visit_taken);
   write_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) kill_walker_write_taken == open_write_taken);
+  access_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_access_taken == access_taken);
   visit_returns_a :
   assert property (@(posedge clk) disable iff (!rst_n) visit_result == taken_q[VISIT_LATENCY-1]);
   visit_result_phase_a :

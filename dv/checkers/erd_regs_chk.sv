@@ -25,7 +25,7 @@ module erd_regs_chk
     input logic regs_ingress_open_q,
     input logic regs_ingress_access_valid,
     input access_t regs_ingress_access,
-    input logic ingress_regs_access_taken,
+    input logic access_taken,
     input logic regs_kill_write_valid,
     input kill_e regs_kill_write_level,
     input logic [SESSIONS-1:0] regs_kill_write_mask,
@@ -207,7 +207,7 @@ module erd_regs_chk
         window_seen_q <= phase_q == PHASE_ORDER_READ;
         offers_q <= '0;
       end else if (access_waiting_q) begin
-        if (ingress_regs_access_taken || access_expired) access_waiting_q <= 1'b0;
+        if (access_taken || access_expired) access_waiting_q <= 1'b0;
         if (phase_q == PHASE_ORDER_READ) window_seen_q <= 1'b1;
         if (access_offer) offers_q <= offers_q + 1'b1;
       end
@@ -238,7 +238,7 @@ module erd_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       access_waiting_q |-> offers_q < OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS));
   access_taken_on_offer_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_regs_access_taken |-> access_offer);
+  assert property (@(posedge clk) disable iff (!rst_n) access_taken |-> access_offer);
   access_expires_on_last_offer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_expired |-> access_offer &&
@@ -246,10 +246,10 @@ module erd_regs_chk
   access_last_offer_ends_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_offer && offers_q == OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS - 1) |->
-      ingress_regs_access_taken || access_expired);
+      access_taken || access_expired);
   access_taken_or_expired_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ingress_regs_access_taken && access_expired));
+      !(access_taken && access_expired));
   access_expiry_error_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_expired |=> s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
@@ -269,7 +269,7 @@ module erd_regs_chk
     if (!rst_n) begin
       write_travels_q <= 1'b0;
       write_age_q     <= '0;
-    end else if (ingress_regs_access_taken) begin
+    end else if (access_taken) begin
       write_travels_q <= regs_ingress_access.write;
       write_age_q     <= '0;
     end else if (write_travels_q) begin
@@ -285,7 +285,7 @@ module erd_regs_chk
   // STATE ACCESS AND KILL
   access_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_ingress_access_valid && !ingress_regs_access_taken && !access_expired |=>
+      regs_ingress_access_valid && !access_taken && !access_expired |=>
       regs_ingress_access_valid && $stable(
       regs_ingress_access
   ));

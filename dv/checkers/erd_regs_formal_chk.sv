@@ -6,7 +6,7 @@ module erd_regs_formal_chk
     input logic [PHASE_WIDTH-1:0] phase_q,
     input logic                   regs_ingress_open_q,
     input logic                   regs_ingress_access_valid,
-    input logic                   ingress_regs_access_taken,
+    input logic                   access_taken,
     input logic                   s_axil_bvalid,
     input logic [            1:0] s_axil_bresp,
     input logic                   access_start
@@ -47,10 +47,10 @@ module erd_regs_formal_chk
       taken_age_q <= '0;
     end else if (waiting_q) begin
       if (s_axil_bvalid) waiting_q <= 1'b0;
-      if (ingress_regs_access_taken) taken_q <= 1'b1;
+      if (access_taken) taken_q <= 1'b1;
       if (window_now <= LAST_WINDOW) window_q <= window_now;
       else window_q <= LAST_WINDOW + 1'b1;
-      if ((taken_q || ingress_regs_access_taken) && taken_age_q <= TAKEN_WIDTH'(TAKEN_BOUND)) begin
+      if ((taken_q || access_taken) && taken_age_q <= TAKEN_WIDTH'(TAKEN_BOUND)) begin
         taken_age_q <= taken_age_q + 1'b1;
       end
     end
@@ -67,7 +67,7 @@ module erd_regs_formal_chk
   // REPORT SLOTS, assumed by the proof
   taken_at_offer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_regs_access_taken |-> regs_ingress_access_valid && window_end && regs_ingress_open_q);
+      access_taken |-> regs_ingress_access_valid && window_end && regs_ingress_open_q);
 
   // OFFERS
   offer_in_window_a :

@@ -12,7 +12,8 @@ module erd_regs_prop
     input logic                                      s_axil_arvalid,
     input logic            [     REG_ADDR_WIDTH-1:0] s_axil_araddr,
     input logic                                      s_axil_rready,
-    input logic                                      access_taken_pick,
+    input logic                                      slot_idle_pick,
+    input logic                                      report_valid,
     input logic                                      otable_read_valid,
     input logic            [  ORDER_ENTRY_WIDTH-1:0] otable_read_row,
     input logic                                      expo_read_valid,
@@ -63,6 +64,7 @@ module erd_regs_prop
   logic                                      ingress_open;
   logic                                      access_valid;
   access_t                                   access;
+  logic                                      slot_idle;
   logic                                      access_taken;
   logic            [TABLE_DATA_WORDS*32-1:0] write_row;
   logic                                      kill_write_valid;
@@ -103,7 +105,8 @@ module erd_regs_prop
       .regs_ingress_open_q      (ingress_open),
       .regs_ingress_access_valid(access_valid),
       .regs_ingress_access      (access),
-      .ingress_regs_access_taken(access_taken),
+      .s_report_tvalid          (report_valid),
+      .ingress_all_slot_idle_q  (slot_idle),
       .regs_state_write_row_q   (write_row),
       .otable_regs_read_valid_a1(otable_read_valid),
       .otable_regs_read_row_a1  (otable_read_row),
@@ -160,9 +163,10 @@ module erd_regs_prop
   end
 
   // REPORT SLOTS
-  // Ingress takes an offered access only at a window end after init, when the report slot is idle.
-  assign access_taken = access_taken_pick && access_valid && phase_q[PHASE_REPORT_WRITE]
-      && ingress_open;
+  // The slot flop of ingress can be set only in the last phase of a window. The unit takes an
+  // offered access there after init, when no report arrives.
+  assign slot_idle = slot_idle_pick && phase_q[PHASE_REPORT_WRITE];
+  assign access_taken = u_regs.access_taken;
 
   // STATE ACCESS IN FLIGHT
   // The access starts in the cycle after its TABLE_COMMAND write is accepted (tw). Window 1 is the

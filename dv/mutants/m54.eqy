@@ -3,7 +3,7 @@
 # The token buckets are a stub on both sides. None of their inputs comes from the kill bits or the
 # walker, and their outputs leave the unit without entering either.
 # The gate cannot take an open-order WRITE or report a rewalk in the first cycle after a reset,
-# because the WRITE grant needs the ingress flop ingress_kill_slot_idle_q and otable_kill_rewalk_l5
+# because the WRITE grant needs the ingress flop ingress_all_slot_idle_q and otable_kill_rewalk_l5
 # is a flop of the open-order table, both reset to 0 by the same reset. The wrapper holds the two
 # inputs low in that cycle and leaves them free in every other.
 
@@ -59,7 +59,7 @@ module erd_rate_kill_seen
     output logic                                  kill_ingress_visit_valid_q,
     output visit_t                                kill_ingress_visit_q,
     input  logic                                  s_report_tvalid,
-    input  logic                                  ingress_kill_slot_idle_q,
+    input  logic                                  ingress_all_slot_idle_q,
     input  logic                                  regs_ingress_open_q,
     input  logic                                  regs_ingress_access_valid,
     input  access_t                               regs_ingress_access,
@@ -112,7 +112,7 @@ module erd_rate_kill_seen
       .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
       .kill_ingress_visit_q          (kill_ingress_visit_q),
       .s_report_tvalid               (s_report_tvalid),
-      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q && released_q),
+      .ingress_all_slot_idle_q       (ingress_all_slot_idle_q && released_q),
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
@@ -184,7 +184,7 @@ module erd_rate_kill_seen
     output logic                                  kill_ingress_visit_valid_q,
     output visit_t                                kill_ingress_visit_q,
     input  logic                                  s_report_tvalid,
-    input  logic                                  ingress_kill_slot_idle_q,
+    input  logic                                  ingress_all_slot_idle_q,
     input  logic                                  regs_ingress_open_q,
     input  logic                                  regs_ingress_access_valid,
     input  access_t                               regs_ingress_access,
@@ -237,7 +237,7 @@ module erd_rate_kill_seen
       .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
       .kill_ingress_visit_q          (kill_ingress_visit_q),
       .s_report_tvalid               (s_report_tvalid),
-      .ingress_kill_slot_idle_q      (ingress_kill_slot_idle_q && released_q),
+      .ingress_all_slot_idle_q       (ingress_all_slot_idle_q && released_q),
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),

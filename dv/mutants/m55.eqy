@@ -4,9 +4,8 @@
 # range check of KILL_ACCOUNT_INDEX. The token buckets are a stub on both sides, as in m54.eqy.
 # The walker is cut at its ports: its inputs are compared, and its outputs enter both sides as the
 # same free values.
-# The report-slot grants of the unit feed only the walker and share no logic with the kill bits.
-# The wrapper holds ingress_kill_slot_idle_q low, so both grants are 0 on both sides. The grants
-# used to be free inputs passed straight to the walker, so the proof compared no more of them then.
+# The slot flop of ingress is a free input to both units, as the gate connects them, so the access
+# grant of the register block and the grants of the walker are decided from it on both sides.
 
 [gold]
 read_slang -D ERD_SIZE_FORMAL gold/rtl/erd_pkg.sv gold/rtl/erd_phase_ring.sv gold/rtl/erd_axil_slave.sv gold/rtl/erd_regs.sv gold/rtl/erd_sync.sv gold/rtl/erd_rate_kill.sv --top erd_kill_writes_seen <<EOT
@@ -87,7 +86,7 @@ module erd_kill_writes_seen
     output logic regs_ingress_open_q,
     output logic regs_ingress_access_valid,
     output access_t regs_ingress_access,
-    input logic ingress_regs_access_taken,
+    input logic ingress_all_slot_idle_q,
     output logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,
     input logic otable_regs_read_valid_a1,
     input logic [ ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1,
@@ -167,7 +166,8 @@ module erd_kill_writes_seen
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
-      .ingress_regs_access_taken     (ingress_regs_access_taken),
+      .s_report_tvalid               (s_report_tvalid),
+      .ingress_all_slot_idle_q       (ingress_all_slot_idle_q),
       .regs_state_write_row_q        (regs_state_write_row_q),
       .otable_regs_read_valid_a1     (otable_regs_read_valid_a1),
       .otable_regs_read_row_a1       (otable_regs_read_row_a1),
@@ -217,7 +217,7 @@ module erd_kill_writes_seen
       .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
       .kill_ingress_visit_q          (kill_ingress_visit_q),
       .s_report_tvalid               (s_report_tvalid),
-      .ingress_kill_slot_idle_q      (1'b0),
+      .ingress_all_slot_idle_q       (ingress_all_slot_idle_q),
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
@@ -326,7 +326,7 @@ module erd_kill_writes_seen
     output logic regs_ingress_open_q,
     output logic regs_ingress_access_valid,
     output access_t regs_ingress_access,
-    input logic ingress_regs_access_taken,
+    input logic ingress_all_slot_idle_q,
     output logic [TABLE_DATA_WORDS*32-1:0] regs_state_write_row_q,
     input logic otable_regs_read_valid_a1,
     input logic [ ORDER_ENTRY_WIDTH-1:0] otable_regs_read_row_a1,
@@ -406,7 +406,8 @@ module erd_kill_writes_seen
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
-      .ingress_regs_access_taken     (ingress_regs_access_taken),
+      .s_report_tvalid               (s_report_tvalid),
+      .ingress_all_slot_idle_q       (ingress_all_slot_idle_q),
       .regs_state_write_row_q        (regs_state_write_row_q),
       .otable_regs_read_valid_a1     (otable_regs_read_valid_a1),
       .otable_regs_read_row_a1       (otable_regs_read_row_a1),
@@ -456,7 +457,7 @@ module erd_kill_writes_seen
       .kill_ingress_visit_valid_q    (kill_ingress_visit_valid_q),
       .kill_ingress_visit_q          (kill_ingress_visit_q),
       .s_report_tvalid               (s_report_tvalid),
-      .ingress_kill_slot_idle_q      (1'b0),
+      .ingress_all_slot_idle_q       (ingress_all_slot_idle_q),
       .regs_ingress_open_q           (regs_ingress_open_q),
       .regs_ingress_access_valid     (regs_ingress_access_valid),
       .regs_ingress_access           (regs_ingress_access),
