@@ -33,6 +33,11 @@ module erd_axil_slave #(
     input  logic                  write_done,     // in the write_valid cycle or later
     input  logic                  write_error,
 
+    // WRITE REQUEST OF THE NEXT CYCLE
+    output logic                  write_valid_next,
+    output logic [ADDR_WIDTH-1:0] write_address_next,
+    output logic [          31:0] write_data_next,
+
     // READ REQUEST
     output logic                  read_valid,    // one cycle, the cycle after the address handshake
     output logic [ADDR_WIDTH-1:0] read_address,  // held until the read data is accepted
@@ -73,6 +78,19 @@ module erd_axil_slave #(
   assign write_address = write_address_q;
   assign write_data = write_data_q;
 
+  // NEXT WRITE
+  logic address_held_d;
+  logic data_held_d;
+  logic write_started_d;
+
+  assign address_held_d = address_fire || (address_held_q && !response_fire);
+  assign data_held_d = data_fire || (data_held_q && !response_fire);
+  assign write_started_d = write_valid || (write_started_q && !response_fire);
+
+  assign write_valid_next = address_held_d && data_held_d && !write_started_d;
+  assign write_address_next = address_fire ? s_axil_awaddr : write_address_q;
+  assign write_data_next = data_fire ? s_axil_wdata : write_data_q;
+
   // Both channels stay closed until the response is taken, which keeps one write in flight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,14 +100,9 @@ module erd_axil_slave #(
       bvalid_q <= 1'b0;
       bresp_q <= RESP_OKAY;
     end else begin
-      if (address_fire) address_held_q <= 1'b1;
-      else if (response_fire) address_held_q <= 1'b0;
-
-      if (data_fire) data_held_q <= 1'b1;
-      else if (response_fire) data_held_q <= 1'b0;
-
-      if (write_valid) write_started_q <= 1'b1;
-      else if (response_fire) write_started_q <= 1'b0;
+      address_held_q <= address_held_d;
+      data_held_q <= data_held_d;
+      write_started_q <= write_started_d;
 
       if (write_done) begin
         bvalid_q <= 1'b1;

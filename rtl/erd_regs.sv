@@ -126,6 +126,11 @@ module erd_regs
   logic [    WORD_WIDTH-1:0] write_data;
   logic                      write_done;
   logic                      write_error;
+  logic                      write_valid_next;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [REG_ADDR_WIDTH-1:0] write_address_next;  // byte offset within a word ignored
+  // verilator lint_on UNUSEDSIGNAL
+  logic [    WORD_WIDTH-1:0] write_data_next;
   logic                      read_valid;
   // verilator lint_off UNUSEDSIGNAL
   logic [REG_ADDR_WIDTH-1:0] read_address;  // byte offset within a word ignored
@@ -136,34 +141,37 @@ module erd_regs
   erd_axil_slave #(
       .ADDR_WIDTH(REG_ADDR_WIDTH)
   ) u_axil_slave (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .write_valid   (write_valid),
-      .write_address (write_address),
-      .write_data    (write_data),
-      .write_done    (write_done),
-      .write_error   (write_error),
-      .read_valid    (read_valid),
-      .read_address  (read_address),
-      .read_done     (read_done),
-      .read_data     (read_value)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .write_valid       (write_valid),
+      .write_address     (write_address),
+      .write_data        (write_data),
+      .write_done        (write_done),
+      .write_error       (write_error),
+      .write_valid_next  (write_valid_next),
+      .write_address_next(write_address_next),
+      .write_data_next   (write_data_next),
+      .read_valid        (read_valid),
+      .read_address      (read_address),
+      .read_done         (read_done),
+      .read_data         (read_value)
   );
 
   // INIT SEQUENCER
@@ -212,9 +220,6 @@ module erd_regs
   logic write_age_high;
   logic write_session_config;
   logic write_commit;
-  logic write_kill_global;
-  logic write_kill_session;
-  logic write_kill_account;
   logic write_command;
 
   assign write_control = write_valid && write_word == REG_CONTROL;
@@ -225,9 +230,6 @@ module erd_regs
   assign write_age_high = write_valid && write_word == REG_REF_MAX_AGE_HI;
   assign write_session_config = write_valid && write_session_hit;
   assign write_commit = write_valid && write_word == REG_COMMIT && write_data[0];
-  assign write_kill_global = write_valid && write_word == REG_KILL_GLOBAL;
-  assign write_kill_session = write_valid && write_word == REG_KILL_SESSION;
-  assign write_kill_account = write_valid && write_word == REG_KILL_ACCOUNT;
   assign write_command = write_valid && write_word == REG_TABLE_COMMAND;
 
   // PLAIN REGISTERS
@@ -559,29 +561,64 @@ module erd_regs
   assign regs_tables_open_bank_q = regs_all_epoch_q[0];
 
   // KILL WRITES
-  logic account_index_valid;
+  // The kill write is decoded a cycle early from the write that the front end will hold, so the
+  // ports leave from flops with the values and cycles of a decode of the held write.
+  logic                            account_index_valid;
+  logic  [     REG_ADDR_WIDTH-1:0] next_write_word;
+  logic  [ACCOUNT_FIELD_WIDTH-1:0] next_account_index;
+  logic                            next_kill_global;
+  logic                            next_kill_session;
+  logic                            next_kill_account;
+  logic                            kill_write_valid_d;
+  kill_e                           kill_write_level_d;
+  logic  [ACCOUNT_FIELD_WIDTH-1:0] kill_write_index_d;
+  logic                            kill_write_value_d;
+  logic  [           SESSIONS-1:0] kill_write_mask_d;
 
   assign account_index_valid = kill_account_index_q < ACCOUNT_LIMIT;
 
+  assign next_write_word = {write_address_next[REG_ADDR_WIDTH-1:2], 2'b00};
+  assign next_account_index = write_kill_index ? write_data[ACCOUNT_FIELD_WIDTH-1:0] :
+      kill_account_index_q;
+  assign next_kill_global = write_valid_next && next_write_word == REG_KILL_GLOBAL;
+  assign next_kill_session = write_valid_next && next_write_word == REG_KILL_SESSION;
+  assign next_kill_account = write_valid_next && next_write_word == REG_KILL_ACCOUNT;
+
   always_comb begin
-    regs_kill_write_valid = 1'b0;
-    regs_kill_write_level = KILL_NONE;
-    regs_kill_write_index = '0;
-    regs_kill_write_value = 1'b0;
-    regs_kill_write_mask  = '0;
-    if (write_kill_global) begin
-      regs_kill_write_valid = 1'b1;
-      regs_kill_write_level = KILL_GLOBAL;
-      regs_kill_write_value = write_data[0];
-    end else if (write_kill_account && account_index_valid) begin
-      regs_kill_write_valid = 1'b1;
-      regs_kill_write_level = KILL_ACCOUNT;
-      regs_kill_write_index = kill_account_index_q;
-      regs_kill_write_value = write_data[0];
-    end else if (write_kill_session) begin
-      regs_kill_write_valid = 1'b1;
-      regs_kill_write_level = KILL_SESSION;
-      regs_kill_write_mask  = write_data[SESSIONS-1:0];
+    kill_write_valid_d = 1'b0;
+    kill_write_level_d = KILL_NONE;
+    kill_write_index_d = '0;
+    kill_write_value_d = 1'b0;
+    kill_write_mask_d  = '0;
+    if (next_kill_global) begin
+      kill_write_valid_d = 1'b1;
+      kill_write_level_d = KILL_GLOBAL;
+      kill_write_value_d = write_data_next[0];
+    end else if (next_kill_account && next_account_index < ACCOUNT_LIMIT) begin
+      kill_write_valid_d = 1'b1;
+      kill_write_level_d = KILL_ACCOUNT;
+      kill_write_index_d = next_account_index;
+      kill_write_value_d = write_data_next[0];
+    end else if (next_kill_session) begin
+      kill_write_valid_d = 1'b1;
+      kill_write_level_d = KILL_SESSION;
+      kill_write_mask_d  = write_data_next[SESSIONS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_kill_write_valid <= 1'b0;
+      regs_kill_write_level <= KILL_NONE;
+      regs_kill_write_index <= '0;
+      regs_kill_write_value <= 1'b0;
+      regs_kill_write_mask  <= '0;
+    end else begin
+      regs_kill_write_valid <= kill_write_valid_d;
+      regs_kill_write_level <= kill_write_level_d;
+      regs_kill_write_index <= kill_write_index_d;
+      regs_kill_write_value <= kill_write_value_d;
+      regs_kill_write_mask  <= kill_write_mask_d;
     end
   end
 

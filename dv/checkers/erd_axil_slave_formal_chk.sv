@@ -24,6 +24,9 @@ module erd_axil_slave_formal_chk #(
     input logic [          31:0] write_data,
     input logic                  write_done,
     input logic                  write_error,
+    input logic                  write_valid_next,
+    input logic [ADDR_WIDTH-1:0] write_address_next,
+    input logic [          31:0] write_data_next,
     input logic                  read_valid,
     input logic [ADDR_WIDTH-1:0] read_address,
     input logic                  read_done,
@@ -145,6 +148,13 @@ module erd_axil_slave_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid || write_issued_q |->
       write_address == request_address_q && write_data == request_data_q);
+
+  // WRITE REQUEST OF THE NEXT CYCLE
+  next_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid == $past(write_valid_next));
+  next_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_address == $past(write_address_next) && write_data == $past(write_data_next));
 
   // ONE WRITE RESPONSE PER REQUEST
   response_after_done_a :

@@ -697,8 +697,7 @@ module erd_cover
   cover_access_waited :
   cover property (access_taken && access_refusals_q != '0);
   cover_access_last_window :
-  cover property (access_taken
-      && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1));
+  cover property (access_taken && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1));
   cover_access_refused_at_bound :
   cover property (access_refused && access_refusals_q == REFUSAL_WIDTH'(ACCESS_WAIT_WINDOWS - 1)
       ##1 !regs_ingress_access_valid);

@@ -28,6 +28,8 @@ module erd_regs_chk
     input logic access_taken,
     input logic regs_kill_write_valid,
     input kill_e regs_kill_write_level,
+    input logic [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
+    input logic regs_kill_write_value,
     input logic [SESSIONS-1:0] regs_kill_write_mask,
     // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
     input table_request_t regs_tables_request,
@@ -38,6 +40,11 @@ module erd_regs_chk
 
     // internal
     input logic write_valid,
+    // verilator lint_off UNUSEDSIGNAL  // byte offset and data bits beyond a kill write unused
+    input logic [REG_ADDR_WIDTH-1:0] write_address,
+    input logic [31:0] write_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [ACCOUNT_FIELD_WIDTH-1:0] kill_account_index_q,
     input logic access_start,
     input logic access_expired,
     input logic draining,
@@ -248,8 +255,7 @@ module erd_regs_chk
       access_offer && offers_q == OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS - 1) |->
       access_taken || access_expired);
   access_taken_or_expired_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(access_taken && access_expired));
+  assert property (@(posedge clk) disable iff (!rst_n) !(access_taken && access_expired));
   access_expiry_error_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_expired |=> s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
@@ -295,6 +301,45 @@ module erd_regs_chk
   // Kill writes are never deferred past the register write cycle.
   kill_with_write_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_kill_write_valid |-> write_valid);
+  // The kill ports are registered from the next write of the front end, so they must equal a
+  // decode of the write that it holds in the same cycle.
+  logic  [     REG_ADDR_WIDTH-1:0] held_word;
+  logic                            held_kill_valid;
+  kill_e                           held_kill_level;
+  logic  [ACCOUNT_FIELD_WIDTH-1:0] held_kill_index;
+  logic                            held_kill_value;
+  logic  [           SESSIONS-1:0] held_kill_mask;
+
+  assign held_word = {write_address[REG_ADDR_WIDTH-1:2], 2'b00};
+
+  always_comb begin
+    held_kill_valid = 1'b0;
+    held_kill_level = KILL_NONE;
+    held_kill_index = '0;
+    held_kill_value = 1'b0;
+    held_kill_mask  = '0;
+    if (write_valid && held_word == REG_KILL_GLOBAL) begin
+      held_kill_valid = 1'b1;
+      held_kill_level = KILL_GLOBAL;
+      held_kill_value = write_data[0];
+    end else if (write_valid && held_word == REG_KILL_ACCOUNT
+        && kill_account_index_q < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)) begin
+      held_kill_valid = 1'b1;
+      held_kill_level = KILL_ACCOUNT;
+      held_kill_index = kill_account_index_q;
+      held_kill_value = write_data[0];
+    end else if (write_valid && held_word == REG_KILL_SESSION) begin
+      held_kill_valid = 1'b1;
+      held_kill_level = KILL_SESSION;
+      held_kill_mask  = write_data[SESSIONS-1:0];
+    end
+  end
+
+  kill_write_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_kill_write_valid == held_kill_valid && regs_kill_write_level == held_kill_level
+      && regs_kill_write_index == held_kill_index && regs_kill_write_value == held_kill_value
+      && regs_kill_write_mask == held_kill_mask);
   session_mask_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_kill_write_valid && regs_kill_write_level == KILL_SESSION |-> !$isunknown(

@@ -32,40 +32,46 @@ module erd_axil_slave_prop #(
   logic                  write_valid;
   logic [ADDR_WIDTH-1:0] write_address;
   logic [          31:0] write_data;
+  logic                  write_valid_next;
+  logic [ADDR_WIDTH-1:0] write_address_next;
+  logic [          31:0] write_data_next;
   logic                  read_valid;
   logic [ADDR_WIDTH-1:0] read_address;
 
   erd_axil_slave #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_axil_slave (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .write_valid   (write_valid),
-      .write_address (write_address),
-      .write_data    (write_data),
-      .write_done    (write_done),
-      .write_error   (write_error),
-      .read_valid    (read_valid),
-      .read_address  (read_address),
-      .read_done     (read_done),
-      .read_data     (read_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .write_valid       (write_valid),
+      .write_address     (write_address),
+      .write_data        (write_data),
+      .write_done        (write_done),
+      .write_error       (write_error),
+      .write_valid_next  (write_valid_next),
+      .write_address_next(write_address_next),
+      .write_data_next   (write_data_next),
+      .read_valid        (read_valid),
+      .read_address      (read_address),
+      .read_done         (read_done),
+      .read_data         (read_data)
   );
 
   // RESET
@@ -214,6 +220,28 @@ module erd_axil_slave_prop #(
       write_held_a :
       assert (!write_issued_q || (write_address == request_address_q
                                   && write_data == request_data_q));
+    end
+  end
+
+  // WRITE REQUEST OF THE NEXT CYCLE
+  logic                  next_valid_q;
+  logic [ADDR_WIDTH-1:0] next_address_q;
+  logic [          31:0] next_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_valid_q <= 1'b0;
+    else next_valid_q <= write_valid_next;
+  end
+
+  always_ff @(posedge clk) begin
+    next_address_q <= write_address_next;
+    next_data_q <= write_data_next;
+  end
+
+  always_comb begin
+    if (checking) begin
+      next_valid_a : assert (write_valid == next_valid_q);
+      next_write_a : assert (write_address == next_address_q && write_data == next_data_q);
     end
   end
 
