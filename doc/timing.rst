@@ -491,20 +491,13 @@ has a flop on one side:
   its next state. The oldest gate cancel waits in a head register in front of the cancel queue, so
   ``kill_ingress_cancel_valid`` and ``kill_ingress_cancel_record`` are flops, and
   ``ingress_kill_cancel_ready`` is the inverted output of a flop of the egress skid buffer.
-* Both units decide the grants of the report slot from the same terms, so no grant crosses. They
-  are the ingress flop ``ingress_kill_slot_idle_q`` (the last phase of a window in which no report
-  has arrived before), ``regs_ingress_open_q``, ``regs_ingress_access_valid`` and
-  ``s_report_tvalid``. The last is a port of the gate, so its 706 ps input delay holds in the gate
-  and in both layouts.
-
-The access grant ``ingress_regs_access_taken`` still leaves ``erd_ingress`` without passing a flop.
-It is made from ``s_report_tvalid`` and ``regs_ingress_access_valid`` and ends at the access state
-of ``erd_regs``, and no split bounds it. A register does not fit there, because ``erd_regs`` ends a
-refused access, with its write response, in the cycle of the last offer. The path closes when
-``erd_regs`` decides its grant from ``ingress_kill_slot_idle_q``, ``regs_ingress_open_q`` and
-``s_report_tvalid`` as ``erd_rate_kill`` does. Note that ``regs_ingress_access`` is decoded in
-``erd_regs`` from the held write word, so the WRITE grant of ``erd_rate_kill`` and the report lane
-of ``erd_ingress`` still read logic of ``erd_regs``.
+* ``erd_ingress``, ``erd_rate_kill`` and ``erd_regs`` each decide the grants of the report slot
+  from the same terms, so no grant crosses. They are the ingress flop ``ingress_all_slot_idle_q``
+  (the last phase of a window in which no report has arrived before), ``regs_ingress_open_q``,
+  ``regs_ingress_access_valid`` and ``s_report_tvalid``. The last is a port of the gate, so its
+  706 ps input delay holds in the gate and in every layout. The bound checker of
+  ``erd_rate_kill`` asserts in every cycle that the access grant of ``erd_regs`` equals that of
+  ``erd_ingress`` (``access_grant_a``) and that the walker grants equal theirs.
 
 Some paths cross two layout tops with a budget on one side only. In each, a kept combinational top
 meets a top with flops, whose layout keeps the default delays on the ports between them. The
@@ -562,13 +555,25 @@ has a flop on one side:
 
 The bound checker of ``erd_ref_tables`` asserts in every cycle that the registered draining and
 done equal those of the drainer and the command (``draining_exact_a``, ``done_exact_a``), and that
-the bank emptied late holds no tag (``open_bank_empty_after_commit_a``). The read row of
-``erd_ref_price`` (``price_regs_response``) is loaded into a flop at the port of ``erd_regs`` in
-every cycle, and it lands in the data window in the same way as a table row.
+the bank emptied late holds no tag (``open_bank_empty_after_commit_a``). In
+``price_regs_response`` of ``erd_ref_price``, done is registered one cycle ahead from the write
+issue and the read stage before the last (``done_exact_a`` in its checker). The read row is loaded
+into a flop at the port of ``erd_regs`` in every cycle, and it lands in the data window in the same
+way as a table row.
 
-Three other ports of ``erd_regs`` toward layout tops leave from a flop. These are
-``regs_ingress_open_q``, the ``write`` field of ``regs_ingress_access`` (held from the start of the
-access) and ``regs_audit_counter_index`` (loaded at the read address handshake).
+The other ports of ``erd_regs`` toward layout tops leave from a flop:
+
+* ``regs_ingress_open_q`` and ``regs_audit_counter_index`` (loaded at the read address handshake).
+* Every field of ``regs_ingress_access``. The ``write`` field is held from the start of the access.
+  The table and row are the ``TABLE_SELECT`` and ``TABLE_ROW`` registers, which no write can change
+  while the access runs, because the front end holds one write until its response.
+* ``regs_kill_write_valid``, ``regs_kill_write_level``, ``regs_kill_write_index``,
+  ``regs_kill_write_value`` and ``regs_kill_write_mask``. A register on the ``erd_rate_kill`` side
+  would move every kill by a cycle at the gate's ports. So ``erd_axil_slave`` also gives the write
+  request of the next cycle, from the terms that load its write registers, and ``erd_regs``
+  decodes the kill write from it into flops. They show the values of a decode of the held write in
+  the same cycles, which the checker of ``erd_regs`` asserts in every cycle
+  (``kill_write_exact_a``).
 
 Size at 4,096 entries
 ---------------------
