@@ -25,9 +25,11 @@ module erd_regs_chk
     input logic regs_ingress_open_q,
     input logic regs_ingress_access_valid,
     input access_t regs_ingress_access,
-    input logic ingress_regs_access_taken,
+    input logic access_taken,
     input logic regs_kill_write_valid,
     input kill_e regs_kill_write_level,
+    input logic [ACCOUNT_FIELD_WIDTH-1:0] regs_kill_write_index,
+    input logic regs_kill_write_value,
     input logic [SESSIONS-1:0] regs_kill_write_mask,
     // verilator lint_off UNUSEDSIGNAL  // only the control fields are checked
     input table_request_t regs_tables_request,
@@ -38,6 +40,11 @@ module erd_regs_chk
 
     // internal
     input logic write_valid,
+    // verilator lint_off UNUSEDSIGNAL  // byte offset and data bits beyond a kill write unused
+    input logic [REG_ADDR_WIDTH-1:0] write_address,
+    input logic [31:0] write_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [ACCOUNT_FIELD_WIDTH-1:0] kill_account_index_q,
     input logic access_start,
     input logic access_expired,
     input logic draining,
@@ -207,7 +214,7 @@ module erd_regs_chk
         window_seen_q <= phase_q == PHASE_ORDER_READ;
         offers_q <= '0;
       end else if (access_waiting_q) begin
-        if (ingress_regs_access_taken || access_expired) access_waiting_q <= 1'b0;
+        if (access_taken || access_expired) access_waiting_q <= 1'b0;
         if (phase_q == PHASE_ORDER_READ) window_seen_q <= 1'b1;
         if (access_offer) offers_q <= offers_q + 1'b1;
       end
@@ -238,7 +245,7 @@ module erd_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       access_waiting_q |-> offers_q < OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS));
   access_taken_on_offer_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_regs_access_taken |-> access_offer);
+  assert property (@(posedge clk) disable iff (!rst_n) access_taken |-> access_offer);
   access_expires_on_last_offer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_expired |-> access_offer &&
@@ -246,10 +253,9 @@ module erd_regs_chk
   access_last_offer_ends_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_offer && offers_q == OFFER_COUNT_WIDTH'(ACCESS_WAIT_WINDOWS - 1) |->
-      ingress_regs_access_taken || access_expired);
+      access_taken || access_expired);
   access_taken_or_expired_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(ingress_regs_access_taken && access_expired));
+  assert property (@(posedge clk) disable iff (!rst_n) !(access_taken && access_expired));
   access_expiry_error_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_expired |=> s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
@@ -269,7 +275,7 @@ module erd_regs_chk
     if (!rst_n) begin
       write_travels_q <= 1'b0;
       write_age_q     <= '0;
-    end else if (ingress_regs_access_taken) begin
+    end else if (access_taken) begin
       write_travels_q <= regs_ingress_access.write;
       write_age_q     <= '0;
     end else if (write_travels_q) begin
@@ -285,7 +291,7 @@ module erd_regs_chk
   // STATE ACCESS AND KILL
   access_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_ingress_access_valid && !ingress_regs_access_taken && !access_expired |=>
+      regs_ingress_access_valid && !access_taken && !access_expired |=>
       regs_ingress_access_valid && $stable(
       regs_ingress_access
   ));
@@ -295,6 +301,45 @@ module erd_regs_chk
   // Kill writes are never deferred past the register write cycle.
   kill_with_write_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_kill_write_valid |-> write_valid);
+  // The kill ports are registered from the next write of the front end, so they must equal a
+  // decode of the write that it holds in the same cycle.
+  logic  [     REG_ADDR_WIDTH-1:0] held_word;
+  logic                            held_kill_valid;
+  kill_e                           held_kill_level;
+  logic  [ACCOUNT_FIELD_WIDTH-1:0] held_kill_index;
+  logic                            held_kill_value;
+  logic  [           SESSIONS-1:0] held_kill_mask;
+
+  assign held_word = {write_address[REG_ADDR_WIDTH-1:2], 2'b00};
+
+  always_comb begin
+    held_kill_valid = 1'b0;
+    held_kill_level = KILL_NONE;
+    held_kill_index = '0;
+    held_kill_value = 1'b0;
+    held_kill_mask  = '0;
+    if (write_valid && held_word == REG_KILL_GLOBAL) begin
+      held_kill_valid = 1'b1;
+      held_kill_level = KILL_GLOBAL;
+      held_kill_value = write_data[0];
+    end else if (write_valid && held_word == REG_KILL_ACCOUNT
+        && kill_account_index_q < ACCOUNT_FIELD_WIDTH'(ACCOUNTS)) begin
+      held_kill_valid = 1'b1;
+      held_kill_level = KILL_ACCOUNT;
+      held_kill_index = kill_account_index_q;
+      held_kill_value = write_data[0];
+    end else if (write_valid && held_word == REG_KILL_SESSION) begin
+      held_kill_valid = 1'b1;
+      held_kill_level = KILL_SESSION;
+      held_kill_mask  = write_data[SESSIONS-1:0];
+    end
+  end
+
+  kill_write_exact_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_kill_write_valid == held_kill_valid && regs_kill_write_level == held_kill_level
+      && regs_kill_write_index == held_kill_index && regs_kill_write_value == held_kill_value
+      && regs_kill_write_mask == held_kill_mask);
   session_mask_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_kill_write_valid && regs_kill_write_level == KILL_SESSION |-> !$isunknown(
