@@ -121,9 +121,9 @@ Progress of register accesses
 -----------------------------
 
 The ``erd_regs`` harness drives the AXI4-Lite port as a master that holds each valid and its payload
-until the handshake, with ``bready`` and ``rready`` free. Ingress takes an offered access only at a
-window end after init (``ingress_regs_access_taken`` is free otherwise), and the other inputs are
-free. The harness follows a state-table command from the cycle after its write is accepted (tw) and
+until the handshake, with ``bready`` and ``rready`` free. The slot flop ``ingress_all_slot_idle_q``
+is free in the last phase of a window and low otherwise, and ``s_report_tvalid`` and the other
+inputs are free, so an offered access can be taken only at a window end after init. The harness follows a state-table command from the cycle after its write is accepted (tw) and
 numbers the windows whose phase-0 cycle comes after tw from 1.
 
 * ``offer_in_window_a`` and ``offer_every_window_a``: the access is offered at the end of each of
