@@ -575,6 +575,17 @@ The other ports of ``erd_regs`` toward layout tops leave from a flop:
   the same cycles, which the checker of ``erd_regs`` asserts in every cycle
   (``kill_write_exact_a``).
 
+We found these ports by classifying every port of every layout top, and of the logic of
+``erd_gate``, ``erd_exposure`` and ``erd_order_table`` around them, on a Yosys synthesis of the gate
+at the test size with those modules kept, timed port by port in OpenSTA and checked against the
+RTL. That was a one-off run on commit c77b056, not a make target. It found the ports named above at
+the level of the gate and the four one-sided paths, and nothing else. It has not been run again on
+the mended RTL, whose new ports were checked by reading the changed units. The logic of
+``erd_exposure`` and ``erd_order_table`` outside their layout tops drives and samples many ports of
+those tops through glue logic. Those paths are timed only by ``make synth``, because the glue is in
+no layout top. One of them ends in ``erd_regs``: ``otable_regs_read_row_l5`` is a two-way select of
+flops in the glue of ``erd_order_table`` and feeds the select in front of the read data register.
+
 Size at 4,096 entries
 ---------------------
 

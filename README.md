@@ -122,8 +122,10 @@ has 602,631 cells, far more than routes on a 24 GB machine, so its units are als
 time from the same config.mk and constraint.sdc, and erd_exposure and erd_order_table by their
 sub-modules. A combinational sub-module takes its maximum port delays from the flops around it in
 its unit (syn/budget). The path from expo_eval_flags_l3 of erd_exposure to the flops of
-erd_check_eval is split at one point, which both budgets use. Every other port has 706 ps. The
-layout tops, their sizes and the port budgets are described in [doc/timing.rst](doc/timing.rst).
+erd_check_eval is split at one point, which both budgets use. Every other port between layout tops
+at the level of the gate has a flop on one side, so its default 706 ps holds in both layouts. The
+layout tops, their sizes, the port budgets and the paths between tops are described in
+[doc/timing.rst](doc/timing.rst).
 
 ## Measured results
 
