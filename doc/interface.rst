@@ -984,7 +984,9 @@ Configuration changes while trading are staged and committed together at an epoc
 
 - STAGE writes the whole TABLE_DATA image as one row of the instrument or account table into the
   open staging bank. STAGE of any other table is refused with SLVERR. A bank holds 64
-  rows, and a 65th distinct row is refused with SLVERR. Staging the same row again overwrites it.
+  rows, and a 65th distinct row is refused with SLVERR. That refusal answers two cycles after the
+  first phase-2 cycle at or after tw + 2, so between tw + 4 and tw + 7. Staging the same row again
+  overwrites it.
 - Session configuration and REF_MAX_AGE are written to shadow copies.
 - COMMIT makes the open bank and the shadow copies active at the next window boundary B, which is
   the first phase-0 cycle at or after tw + 2 for a write accepted in cycle tw, and EPOCH increments
