@@ -48,7 +48,7 @@ EXCLUDE := \
 	rtl/erd_notional_mul.sv:102:shift
 
 # Default arm of the command engine case, which only ever holds one of its five named states
-EXCLUDE += rtl/erd_regs.sv:455:default
+EXCLUDE += rtl/erd_regs.sv:471:default
 
 # Single-product arm of the product chain, whose input is tied to 0 in the order, report and lot
 # chains. The tick chain takes it, but the line is excluded for every instance.
