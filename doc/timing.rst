@@ -45,6 +45,15 @@ every data path as synthesized.
 Result
 ------
 
+On commit 134ee16, which gives every port between layout tops at the level of the gate a flop on
+one side (see Paths between layout tops), ``make synth`` meets setup at all 144,315 endpoints. The
+worst slack is +314.5 ps, from ``ingress_all_report_w3`` to ``early_first_entry_q`` of
+``u_order_table``. ``u_exposure`` has +505.1 ps, ``u_rate_kill`` +889.1 ps, ``u_ingress``
++970.8 ps, ``u_regs`` +1,217.1 ps and ``u_ref_tables`` +1,392.7 ps. The netlist has 688,562 cells
+in the synthesis statistics, and six drivers are above their capacitance limit, the synchronized
+reset the largest. The run took 26:44 of wall time at a peak of 2.50 GB, beside a unit layout and
+the test builds. The rest of this section gives the run of commit e4532a7.
+
 Every endpoint meets setup at the slow corner. The worst slack is +248.2 ps over 143,630
 endpoints. The run took 36 minutes of wall time with the flow's ``NUM_CORES`` at four and peaked at
 2.44 GB.
@@ -1326,6 +1335,137 @@ Each is less than the setup slack that the top's layout left.
      - 0:47:45
      - 20.6 GB
      - not known, half the corners read
+   * - ``erd_order_apply``
+     - 9e5269a
+     - all steps
+     - 4,654
+     - 0
+     - 0
+     - 8.8%
+     - 127.1
+     - 0.0
+     - 244.7
+     - 0.0
+     - 105.6
+     - 0.0
+     - 72.4
+     - 0.0
+     - 0
+     - 0
+     - 0:04:57
+     - 2.2 GB
+     - met
+   * - ``erd_bucket_update``
+     - c77b056
+     - all steps
+     - 1,669
+     - 0
+     - 0
+     - 22.4%
+     - 1,064.8
+     - 0.0
+     - 1,491.9
+     - 0.0
+     - 107.7
+     - 0.0
+     - 73.5
+     - 0.0
+     - 0
+     - 0
+     - 0:02:03
+     - 1.4 GB
+     - met
+   * - ``erd_exposure_figures``
+     - c77b056
+     - all steps
+     - 5,319
+     - 0
+     - 0
+     - 23.5%
+     - 477.0
+     - 0.0
+     - 1,110.3
+     - 0.0
+     - 143.5
+     - 0.0
+     - 91.1
+     - 0.0
+     - 0
+     - 0
+     - 0:04:01
+     - 2.1 GB
+     - met
+   * - ``erd_audit``
+     - c77b056
+     - all steps
+     - 40,472
+     - 5,789
+     - 0
+     - 21.3%
+     - 206.7
+     - 0.0
+     - 943.8
+     - 0.0
+     - 27.3
+     - 0.0
+     - 18.3
+     - 0.0
+     - 0
+     - 0
+     - 0:50:40
+     - 14.9 GB
+     - met
+   * - ``erd_position_table``
+     - c77b056
+     - 5_1_grt, detailed routing stopped at 22.9 GB
+     - 63,851 (5_1_grt)
+     - 3,323 (synthesis)
+     - 16 (5_1_grt)
+     - 20.8% (5_1_grt)
+     - 40.1 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - 805.9 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - 29.9 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - 0.2 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - not reached
+     - not reached
+     - 0:22:29 before routing, about 0:31 in routing
+     - 22.9 GB in routing
+     - not met, routing stopped
+   * - ``erd_report_proc``
+     - c77b056
+     - all steps
+     - 22,425
+     - 1,305
+     - 0
+     - 21.5%
+     - 148.6
+     - 0.0
+     - 878.2
+     - 0.0
+     - 37.3
+     - 0.0
+     - 25.6
+     - 0.0
+     - 0
+     - 0
+     - 0:21:37
+     - 9.2 GB
+     - met
+
+The rows of commits c77b056 and 9e5269a were read by ``make pnr-row``, which reads setup and hold
+at both corners, and the runs went one at a time with ``NUM_CORES`` at four, beside test builds
+and ``make synth``. The RTL of ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_audit`` and
+``erd_report_proc`` and their port budgets are the same in commit c77b056 and on main now, and so
+are those of ``erd_order_apply`` in commit 9e5269a. ``erd_audit`` was laid out twice. The kernel
+stopped the detailed routing of its first run at 13.7 GB while test builds took the rest of the
+memory, and the second run went on from global routing. Its row sums the step logs of both.
+``erd_position_table`` grew to 63,851 cells after global routing, and its detailed routing reached
+22.9 GB, nearly all of the machine, with 6,357 violations at half of its first iteration. It was
+stopped there.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1455,6 +1595,36 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:48:34
      - 21.62 GB
+   * - ``erd_order_apply``
+     - 9e5269a
+     - 4
+     - 0:05:36
+     - 2.18 GB
+   * - ``erd_bucket_update``
+     - c77b056
+     - 4
+     - 0:02:41
+     - 1.40 GB
+   * - ``erd_exposure_figures``
+     - c77b056
+     - 4
+     - 0:04:39
+     - 2.09 GB
+   * - ``erd_audit``, first run, stopped
+     - c77b056
+     - 4
+     - 0:24:20
+     - 13.67 GB
+   * - ``erd_audit``, from global routing
+     - c77b056
+     - 4
+     - 0:40:05
+     - 14.93 GB
+   * - ``erd_report_proc``
+     - c77b056
+     - 4
+     - 0:22:18
+     - 9.18 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
