@@ -1455,11 +1455,31 @@ Each is less than the setup slack that the top's layout left.
      - 0:21:37
      - 9.2 GB
      - met
+   * - ``erd_order_resolve``
+     - c77b056
+     - all steps
+     - 7,739
+     - 0
+     - 0
+     - 13.3%
+     - 421.4
+     - 0.0
+     - 1,035.9
+     - 0.0
+     - 113.5
+     - 0.0
+     - 76.4
+     - 0.0
+     - 0
+     - 0
+     - 0:07:40
+     - 2.6 GB
+     - met
 
 The rows of commits c77b056 and 9e5269a were read by ``make pnr-row``, which reads setup and hold
 at both corners, and the runs went one at a time with ``NUM_CORES`` at four, beside test builds
-and ``make synth``. The RTL of ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_audit`` and
-``erd_report_proc`` and their port budgets are the same in commit c77b056 and on main now, and so
+and ``make synth``. The RTL of ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_audit``,
+``erd_report_proc`` and ``erd_order_resolve`` and their port budgets are the same in commit c77b056 and on main now, and so
 are those of ``erd_order_apply`` in commit 9e5269a. ``erd_audit`` was laid out twice. The kernel
 stopped the detailed routing of its first run at 13.7 GB while test builds took the rest of the
 memory, and the second run went on from global routing. Its row sums the step logs of both.
@@ -1625,6 +1645,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:22:18
      - 9.18 GB
+   * - ``erd_order_resolve``
+     - c77b056
+     - 4
+     - 0:08:28
+     - 2.71 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
