@@ -106,7 +106,12 @@ otherwise idle machine, took 1,880 s and 224 CPU-minutes, and every target passe
 every target in 5,584 s (1:33:04) with 10,980 s of CPU (/usr/bin/time), under the 6,000 s that we
 allow it there. The other six cores ran two layouts, make synth and test builds throughout, so the
 figure is high by an unmeasured amount. The commits after 0007b71 up to the one that added this
-figure changed documents and how one test (walker_stall) computes the end of its lap.
+figure changed documents and how one test (walker_stall) computes the end of its lap. The
+two-core figure has not been measured again since. On commit 166bbbb, with 199 top-level runs,
+.ci/run from a clean clone with an empty HOME took 1,563 s on eight cores shared with a unit layout
+and make synth. Every target passed except the coverage report, which stopped on one exclusion
+that named an old line of rtl/erd_regs.sv. The next commit moves it, and the coverage report of
+the same runs then passed.
 
 make mutants is kept short because each row builds on one compile job with ccache (installed by
 .ci/run) serving what a one-line fault leaves unchanged, the testbench coroutines compile without
@@ -136,13 +141,13 @@ layout tops, their sizes, the port budgets and the paths between tops are descri
 | Egress backpressure | 16 beats taken before ingress ready drops | 16 beats (eight orders) taken with egress stalled, verdicts unmoved | make test (skid_backpressure) |
 | Kill | every order 4 or more cycles after a kill rejected | kill test passes for AXI4-Lite and pin at every level | make test (kill) |
 | Walk | a set with nothing to cancel costs one idle report window; STATUS.walking down by ts + 4V + 20 with no traffic | 16 empty sets at the test size: STATUS.walking read 0 between 77 and 85 cycles after the kill, against a bound of 84 (a STATUS read takes about five cycles); 34 visits with 10 gate cancels: down between 149 and 154 cycles, bound 156 | make test (walk_rate) |
-| Clock | 425 MHz (2,353 ps) at the slow corner | met after synthesis at full size: worst slack +292.1 ps over 143,665 endpoints, in u_order_table, and u_exposure meets with +548.5 ps since each sum of the position range logic takes its own register copy of the round flags (commit 0a800d7). The run before that fix failed by -4,273.1 ps at 195 endpoints (commit b6be521) | make synth |
-| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 689,710 cells in the synthesis statistics, not met (commit 0a800d7). The run of commit b6be521 gave 683,359 cells, 77,089 flops and 739 macros | make synth |
+| Clock | 425 MHz (2,353 ps) at the slow corner | met after synthesis at full size: worst slack +314.5 ps over 144,315 endpoints, in u_order_table, u_exposure +505.1 ps (commit 134ee16) | make synth |
+| Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 688,562 cells in the synthesis statistics, not met (commit 134ee16) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
-| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit bda60fe, the longest in 78 s on eight cores shared with the test builds: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data, since m31 and m41 were retired as line-gone (commit 2d3f44e). That draw added no row, so no new row has been run. In the two-core .ci/run of commit 0007b71 these 32 rows gave 25 killed, 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55) and m38 waived with an argument from the code (doc/test_plan.rst) | make mutants |
-| Coverage | 90% of lines and branches, every cover point | lines 2,645 of 2,646 (100.0%), branches 1,298 of 1,311 (99.0%), 115 of 115 cover points hit, over 185 passing runs in the .ci/run rehearsal of commit bda60fe | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC) | Not met by any top, because no layout has been read at both corners. Twelve of the 21 tops routed with 0 DRC and 0 unrouted nets and had no negative setup slack at WC or hold slack at BC, while setup at BC and hold at WC were not read: erd_position_check with its position range logic (+255.9 ps setup at WC, +149.2 ps hold at BC, commit 4f9015b), erd_exposure_update (+484.2 ps, +61.7 ps, commit cb82e99), erd_order_apply (+171.3 ps, +74.8 ps), erd_order_resolve (+439.1 ps, +76.9 ps), erd_exposure_figures (+499.5 ps, +91.2 ps) and erd_bucket_update (+1,079.5 ps, +73.2 ps, these four on commit 7b27d43), erd_check_eval (+607.7 ps, +20.3 ps, commit ab6e5ad, on the default input delay of expo_eval_flags_l3), erd_order_reduce (+0.4 ps, +76.9 ps, commit 3c19b45), and erd_order_images (+118.8 ps, +75.9 ps), erd_report_proc (+148.6 ps, +25.6 ps), erd_credit_check (+108.9 ps, +130.6 ps) and erd_notional_mul (+522.2 ps, +15.8 ps), these four on commit 95b009e. erd_ref_price was stopped before the end, and eight tops have not been laid out | make pnr TOP=module, make pnr-row |
+| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit 166bbbb: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
+| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data. In the .ci/run rehearsal of commit 166bbbb they gave 26 killed and 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), with none waived or surviving. m38 is now killed by a bound assertion of the reference tables | make mutants |
+| Coverage | 90% of lines and branches, every cover point | lines 2,769 of 2,770 (100.0%), branches 1,333 of 1,346 (99.0%), 115 of 115 cover points hit, over the 199 passing runs of the .ci/run rehearsal of commit 166bbbb, reported again after the exclusion was moved | make coverage |
+| Unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC) | Met at both corners, with 0 DRC and 0 unrouted nets, by six of the 21 tops laid out again this round: erd_order_apply (setup +127.1 ps at WC and +244.7 ps at BC, hold +105.6 ps at WC and +72.4 ps at BC, commit 9e5269a), erd_bucket_update (+1,064.8, +1,491.9, +107.7, +73.5 ps), erd_exposure_figures (+477.0, +1,110.3, +143.5, +91.1 ps), erd_audit (+206.7, +943.8, +27.3, +18.3 ps), erd_report_proc (+148.6, +878.2, +37.3, +25.6 ps) and erd_order_resolve (+421.4, +1,035.9, +113.5, +76.4 ps), the last five on commit c77b056, whose RTL and budgets of these tops are those of main. Not known for seven more tops that routed cleanly earlier with no negative setup at WC or hold at BC, but whose setup at BC and hold at WC were not read: erd_position_check, erd_exposure_update, erd_check_eval, erd_order_reduce, erd_order_images, erd_credit_check and erd_notional_mul (doc/timing.rst). Not met by erd_position_table (stopped in detailed routing at 22.9 GB) and erd_ref_price (stopped earlier), and erd_ingress, erd_regs, erd_ref_tables, erd_rate_kill, erd_account_state and erd_fwd_history have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
 erd_position_check was laid out on a port budget that differs from that of commit a518104 by at
@@ -151,7 +156,7 @@ most 8.4 ps. Timing, the layouts and the gate-level test are described in
 
 ## Known issues
 
-- The gate is larger than its first synthesis: 689,710 cells (commit 0a800d7) against 534,615
+- The gate is larger than its first synthesis: 688,562 cells (commit 134ee16) against 534,615
   (make synth). Most of the growth is the replicated request stage of the RAM wrapper (about
   17,000 flops, 8,224 of them in the instrument table, whose 128 single-column macros need 32
   copies of every write-data bit), the loop's two-lane histories and the images it keeps for both
@@ -167,21 +172,19 @@ most 8.4 ps. Timing, the layouts and the gate-level test are described in
   on a 24 GB machine. Its best run passed floorplan, macro placement, the power grid, the first
   global placement and pin placement, and was stopped in the main global placement (make pnr,
   doc/timing.rst).
-- Unit layouts are not finished. Of the 21 layout tops, twelve were laid out to the end (make pnr
-  TOP=module, make pnr-row, doc/timing.rst). erd_check_eval was laid out on the default input delay
-  of expo_eval_flags_l3 and has not been laid out with its split from the exposure budget. Runs of
-  erd_ref_price (in detailed routing at about 11 GB) were stopped before the end, and eight tops
-  have not been laid out: erd_ingress, erd_regs, erd_ref_tables, erd_rate_kill, erd_audit,
-  erd_position_table, erd_account_state and erd_fwd_history. erd_notional_mul took 20.6 GB at its
-  peak. The logic of erd_exposure and erd_order_table outside their sub-modules, and the RAM banks
-  and slot mux of erd_table_banks, are in no layout top yet.
-- The twelve finished unit layouts were judged on half the corners, setup at WC and hold at BC,
-  and none has been laid out again since make pnr-row reads both. Their setup at BC and hold at WC
-  are not known, so none of them is known to meet the layout target. WC can be the worse hold
-  corner. On the port paths of erd_ref_price, with the port delays of commit 214feef and before
-  hold repair, hold was -373.4 ps at WC against -286.0 ps at BC, and removal -423.3 ps against
-  -309.9 ps. Hold at BC was thin in two of the twelve: +15.8 ps in erd_notional_mul and +20.3 ps in
-  erd_check_eval.
+- Unit layouts are not finished. Of the 21 layout tops, six meet the layout target at both corners
+  (make pnr TOP=module, make pnr-row, doc/timing.rst). Seven more were laid out to the end before
+  make pnr-row read both corners, and their setup at BC and hold at WC are not known. WC can be the
+  worse hold corner: on the port paths of erd_ref_price, with the port delays of commit 214feef and
+  before hold repair, hold was -373.4 ps at WC against -286.0 ps at BC. Hold at BC was thin in two
+  of the seven (+15.8 ps in erd_notional_mul, +20.3 ps in erd_check_eval). erd_check_eval was laid
+  out on the default input delay of expo_eval_flags_l3, not on its split. erd_position_table grew to
+  63,851 cells after global routing and was stopped in detailed routing at 22.9 GB, and runs of
+  erd_ref_price were stopped in detailed routing at about 11 GB. Six tops have not been laid out:
+  erd_ingress, erd_regs, erd_ref_tables, erd_rate_kill, erd_account_state and erd_fwd_history. A
+  detailed routing of erd_audit reached 14.9 GB and erd_notional_mul 20.6 GB, so such a run must
+  have the machine to itself. The logic of erd_exposure and erd_order_table outside their
+  sub-modules, and the RAM banks and slot mux of erd_table_banks, are in no layout top yet.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
   unit with the combinational tops kept as modules, not from the flow's netlist. The unit inputs are launched at the slowest clock-to-output
   delay among the unit's own flops, which does not see the load that the driving flop has in other
@@ -213,8 +216,9 @@ most 8.4 ps. Timing, the layouts and the gate-level test are described in
   watchdog bound. state_read_traffic also requires 2 x OPEN_SETS rows in use, and its traffic
   (48 order ids in each of 4 sessions, 6 accounts and 6 instruments) cannot fill 2,048 at that
   size. This comes from reading the tests and has not been run.
-- On two cores .ci/run leaves only 416 s of the 6,000 s that we allow it (5,584 s for commit
-  0007b71 above, measured beside other work on the other cores). Commit 4f9015b, before the
+- On two cores .ci/run left only 416 s of the 6,000 s that we allow it (5,584 s for commit
+  0007b71 above, measured beside other work on the other cores), and it has not been measured
+  again since the list grew from 189 to 199 runs. Commit 4f9015b, before the
   simulation models moved to -O1 and the runs to longest first, took 7,105 s and 13,688 s of CPU on
   the same setup: the top-level build took about 21 minutes, the list of runs about 55 minutes and
   make mutants 2,746 s with two rows at a time. For commit 0007b71 the first phase (lint,
@@ -300,6 +304,11 @@ most 8.4 ps. Timing, the layouts and the gate-level test are described in
   proved on the walker alone, with the open-order table's visit results assumed, for walks that no
   new kill, cancel reject or open-order WRITE extends and whose gate cancels leave at once.
   erd_kill_walker_formal_chk checks the same bound in the top-level tests.
+- The reference model applies a WRITE of a configuration table in its accept cycle tw, so it
+  expects the new row for a report whose configuration read falls between tw and tb. The
+  specification allows the old or the new row there, and the design gives the old one, because it
+  writes the row in a phase-2 cycle at tw + 3 or later. No test of the list sends such a report. A
+  probe test outside the list, with fills around such a WRITE, failed on the model's expectation.
 - The reference model checks a register read that meets a write by the register timing of
   doc/interface.rst. A directly written register or a kill bit reads new from one cycle after the
   write, TABLE_DATA and TABLE_STATUS (busy included) follow the write response of the table command
