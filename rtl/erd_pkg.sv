@@ -514,14 +514,6 @@ package erd_pkg;
     logic valid;
   } table_request_t;
 
-  typedef struct packed {
-    logic [TABLE_DATA_WORDS*32-1:0] data;  // read row, with done
-    logic draining;
-    logic open_bank;
-    logic error;  // staging bank full, with done
-    logic done;
-  } table_response_t;
-
   // Every field is a flop output. Draining is given for both outcomes of a commit in the cycle
   // before, because the reference tables only see that commit one cycle late.
   typedef struct packed {
