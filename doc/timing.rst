@@ -1475,12 +1475,32 @@ Each is less than the setup slack that the top's layout left.
      - 0:07:40
      - 2.6 GB
      - met
+   * - ``erd_order_reduce``
+     - c77b056
+     - all steps
+     - 17,463
+     - 0
+     - 0
+     - 15.7%
+     - 16.8
+     - 0.0
+     - 627.7
+     - 0.0
+     - 108.9
+     - 0.0
+     - 75.5
+     - 0.0
+     - 0
+     - 0
+     - 0:17:14
+     - 4.2 GB
+     - met
 
 The rows of commits c77b056 and 9e5269a were read by ``make pnr-row``, which reads setup and hold at
 both corners, and the runs went one at a time with ``NUM_CORES`` at four, beside test builds and
 ``make synth``. The RTL of ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_audit``,
-``erd_report_proc`` and ``erd_order_resolve`` and their port budgets are the same in commit c77b056
-and on main now, and so are those of ``erd_order_apply`` in commit 9e5269a. ``erd_audit`` was laid
+``erd_report_proc``, ``erd_order_resolve`` and ``erd_order_reduce`` and their port budgets are the
+same in commit c77b056 and on main now, and so are those of ``erd_order_apply`` in commit 9e5269a. ``erd_audit`` was laid
 out twice. The kernel stopped the detailed routing of its first run at 13.7 GB while test builds
 took the rest of the memory, and the second run went on from global routing. Its row sums the step
 logs of both. ``erd_position_table`` grew to 63,851 cells after global routing, and its detailed
@@ -1650,6 +1670,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:08:28
      - 2.71 GB
+   * - ``erd_order_reduce``
+     - c77b056
+     - 4
+     - 0:17:55
+     - 4.19 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
