@@ -1500,12 +1500,12 @@ The rows of commits c77b056 and 9e5269a were read by ``make pnr-row``, which rea
 both corners, and the runs went one at a time with ``NUM_CORES`` at four, beside test builds and
 ``make synth``. The RTL of ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_audit``,
 ``erd_report_proc``, ``erd_order_resolve`` and ``erd_order_reduce`` and their port budgets are the
-same in commit c77b056 and on main now, and so are those of ``erd_order_apply`` in commit 9e5269a. ``erd_audit`` was laid
-out twice. The kernel stopped the detailed routing of its first run at 13.7 GB while test builds
-took the rest of the memory, and the second run went on from global routing. Its row sums the step
-logs of both. ``erd_position_table`` grew to 63,851 cells after global routing, and its detailed
-routing reached 22.9 GB, nearly all of the machine, with 6,357 violations at half of its first
-iteration. It was stopped there.
+same in commit c77b056 and on main now, and so are those of ``erd_order_apply`` in commit 9e5269a.
+``erd_audit`` was laid out twice. The kernel stopped the detailed routing of its first run at 13.7
+GB while test builds took the rest of the memory, and the second run went on from global routing.
+Its row sums the step logs of both. ``erd_position_table`` grew to 63,851 cells after global
+routing, and its detailed routing reached 22.9 GB, nearly all of the machine, with 6,357 violations
+at half of its first iteration. It was stopped there.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
