@@ -1030,7 +1030,7 @@ before they are run, and a later draw only adds rows. A row keeps its fault. Whe
 ``draw.sh`` follows the exact text to its new line, and when the line is gone the row becomes a
 comment that names the file and line. A row that does not build leaves the table the same way.
 
-.. list-table:: Mutant table at commit 166bbbb
+.. list-table:: Mutant table at commit e69654e
    :header-rows: 1
    :widths: 40 60
 
@@ -1051,7 +1051,7 @@ Row m41 was drawn on the default assignment of ``first_way`` in ``erd_order_reso
 since moved into ``lowest_way``, and m31 on the short limit register in ``erd_exposure.sv``, which
 now clamps the limit. We retired both with ``draw.sh`` rather than give them new faults. Its draw at
 the default seed added no row, because both kinds still had at least 15 live rows, so there was no
-new row to run. In the ``.ci/run`` rehearsal of commit 166bbbb, the 32 live rows gave 26 killed and
+new row to run. In the ``.ci/run`` rehearsal of commit e69654e, the 32 live rows gave 26 killed and
 6 equivalent. m38 sets the drainer read pipeline at reset, and the bound checker of the reference
 tables now sees it, because it asserts that the registered draining flag equals the drainer's
 (``draining_exact_a``). Its waiver was therefore removed.
