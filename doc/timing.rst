@@ -1495,17 +1495,37 @@ Each is less than the setup slack that the top's layout left.
      - 0:17:14
      - 4.2 GB
      - met
+   * - ``erd_credit_check``
+     - c77b056
+     - all steps
+     - 54,254
+     - 0
+     - 0
+     - 21.4%
+     - 87.6
+     - 0.0
+     - 1,097.8
+     - 0.0
+     - 233.0
+     - 0.0
+     - 130.0
+     - 0.0
+     - 0
+     - 0
+     - 0:24:56
+     - 9.4 GB
+     - met
 
 The rows of commits c77b056 and 9e5269a were read by ``make pnr-row``, which reads setup and hold at
 both corners, and the runs went one at a time with ``NUM_CORES`` at four, beside test builds and
 ``make synth``. The RTL of ``erd_bucket_update``, ``erd_exposure_figures``, ``erd_audit``,
-``erd_report_proc``, ``erd_order_resolve`` and ``erd_order_reduce`` and their port budgets are the
-same in commit c77b056 and on main now, and so are those of ``erd_order_apply`` in commit 9e5269a.
-``erd_audit`` was laid out twice. The kernel stopped the detailed routing of its first run at 13.7
-GB while test builds took the rest of the memory, and the second run went on from global routing.
-Its row sums the step logs of both. ``erd_position_table`` grew to 63,851 cells after global
-routing, and its detailed routing reached 22.9 GB, nearly all of the machine, with 6,357 violations
-at half of its first iteration. It was stopped there.
+``erd_report_proc``, ``erd_order_resolve``, ``erd_order_reduce`` and ``erd_credit_check`` and their
+port budgets are the same in commit c77b056 and on main now, and so are those of ``erd_order_apply``
+in commit 9e5269a. ``erd_audit`` was laid out twice. The kernel stopped the detailed routing of its
+first run at 13.7 GB while test builds took the rest of the memory, and the second run went on from
+global routing. Its row sums the step logs of both. ``erd_position_table`` grew to 63,851 cells
+after global routing, and its detailed routing reached 22.9 GB, nearly all of the machine, with
+6,357 violations at half of its first iteration. It was stopped there.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1675,6 +1695,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:17:55
      - 4.19 GB
+   * - ``erd_credit_check``
+     - c77b056
+     - 4
+     - 0:25:37
+     - 9.45 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
