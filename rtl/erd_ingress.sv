@@ -417,8 +417,7 @@ module erd_ingress
 
   // REPORT-LANE FILL-INS
   // The slot flop marks a last phase with no report earlier in the window, where report_ready_q is
-  // set as well. erd_rate_kill and erd_regs decide their own grants from this flop and
-  // s_report_tvalid, so the rule must stay the same in all three units.
+  // set as well. erd_rate_kill and erd_regs decide their own grants from it in the same way.
   // A waiting table command goes ahead of a visit, so its slot depends only on report arrivals.
   // Init owns every table slot, so no fill-in goes out before the streams open.
   assign report_slot_idle_d = window_phase == LAST_PHASE - 1'b1 && !report_started_d;
@@ -428,7 +427,8 @@ module erd_ingress
     else ingress_all_slot_idle_q <= report_slot_idle_d;
   end
 
-  assign report_slot_free = ingress_all_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
+  assign report_slot_free =
+      report_slot_available(ingress_all_slot_idle_q, regs_ingress_open_q, s_report_tvalid);
   assign report_access_taken = report_slot_free && regs_ingress_access_valid;
   assign report_visit_taken = report_slot_free && kill_ingress_visit_valid_q
       && !regs_ingress_access_valid;

@@ -608,6 +608,15 @@ package erd_pkg;
     return report_kind != EVENT_NONE && (order_kind == EVENT_NONE || report_phase <= order_phase);
   endfunction
 
+  // REPORT SLOT
+  // Ingress, the walker and the register block each decide the report-slot grants from these
+  // terms, so no grant crosses between them. While the slot flop is set the report ready is high,
+  // so a valid report takes the slot.
+  function automatic logic report_slot_available(input logic slot_idle_q, input logic open_q,
+                                                 input logic report_valid);
+    return slot_idle_q && open_q && !report_valid;
+  endfunction
+
   // BUCKET USE
   // An order rejected with FRAMING, BAD_FIELD or GATE_DISABLED refills and writes neither bucket.
   // A disabled order can meet a state WRITE of its own round or the round before, whose bucket time

@@ -130,14 +130,13 @@ module erd_rate_kill
   end
 
   // REPORT SLOT
-  // Repeat the grants of erd_ingress from its slot flop and s_report_tvalid, so that no grant
-  // reaches the walker through ingress logic. While the slot flop is set the report ready is high,
-  // so a valid report takes the slot.
+  // Repeat the grants of erd_ingress, so that no grant reaches the walker through ingress logic.
   logic slot_free;
   logic kill_walker_visit_taken;
   logic kill_walker_write_taken;
 
-  assign slot_free = ingress_all_slot_idle_q && regs_ingress_open_q && !s_report_tvalid;
+  assign slot_free =
+      report_slot_available(ingress_all_slot_idle_q, regs_ingress_open_q, s_report_tvalid);
   assign kill_walker_visit_taken = slot_free && kill_ingress_visit_valid_q
       && !regs_ingress_access_valid;
   assign kill_walker_write_taken = slot_free && regs_ingress_access_valid

@@ -363,8 +363,8 @@ module erd_regs
 
   // Ingress fills the report slot with the access on the same terms, from its own slot flop and
   // the gate's report valid, so no grant crosses between the two units.
-  assign access_taken = ingress_all_slot_idle_q && regs_ingress_open_q && !s_report_tvalid &&
-      regs_ingress_access_valid;
+  assign access_taken = regs_ingress_access_valid
+      && report_slot_available(ingress_all_slot_idle_q, regs_ingress_open_q, s_report_tvalid);
 
   // A waiting access is offered at the end of each window, and the wait ends with the last offer
   // refused. An access taken in that cycle goes ahead.
