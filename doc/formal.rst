@@ -359,6 +359,8 @@ record_whole_a              once a record has started, beats from the other sour
                             ends
 cancel_wait_a               a held cancel waits behind at most one client record
 client_wait_a               a waiting client beat waits behind at most one gate cancel
+merge_offered_a             a beat is offered in every cycle in which one may leave: a client beat
+                            is held, or a cancel is held and no client record is half sent
 stall_valid_a               a refused beat stays valid and unchanged (also stall_data_a,
                             stall_last_a and stall_user_a, ``stall_hold_a`` in SVA)
 ==========================  ==========================================================================
@@ -383,9 +385,12 @@ first port's slot, a lookup that drops the newest entry's row, a release one cyc
 match, a release slot cleared ahead of a write, a lost verdict write, a pop on every egress beat,
 the wrong ``tlast`` bit, a merge choice that is not held, ``merge_owned_q`` cleared on a stall, a
 second cancel beat that repeats the record and a cancel sequence that steps on every beat. Each
-one failed a proof. A merge that always prefers a held cancel at a record boundary still passes,
-because a new cancel cannot be taken in the cycle its predecessor ends, so the client record
-always gets in first. The bounds above allow that choice.
+one failed a proof. A merge that offers nothing in the cycle after a record ends fails the
+induction of ``erd_egress_skid_merge`` at ``merge_offered_a`` (UNKNOWN, a failure for
+``make formal``), and a 10-step BMC of the same task finds the failing trace. A merge that always
+prefers a held cancel at a record boundary still passes, because a new cancel cannot be taken in
+the cycle its predecessor ends, so the client record always gets in first. The bounds above allow
+that choice.
 
 For the walker proof we applied three faults to copies of the walker: one revisit more than the
 result left, a rewind that resumes at the rewound set instead of the set after it, and STATUS.walking
@@ -430,8 +435,11 @@ Not covered
 * The account table's single-way instance of the history and the full row widths, which are
   covered only in simulation.
 * The FIFO at any DEPTH but 4 (the skid proof does cover the DEPTH 16 instance inside the skid).
-* Liveness: nothing proves that a record which has started is ever finished or that egress is
-  ever ready. The wait bounds count records, not cycles.
+* Liveness: nothing proves that egress is ever ready. While it is ready, a beat leaves in every
+  cycle in which one may (``merge_offered_a``), so the wait bounds, which count records, also bound
+  the cycles. The egress cycles of an order in doc/interface.rst follow from these and from one
+  point that is asserted in simulation only (``skid_push_pattern_a`` in ``erd_ingress_chk``):
+  ingress pushes an order's beats into the skid buffer in cycles t0 and t0 + 1.
 * The walk-end bound of a walk that a new kill, a cancel reject or an open-order WRITE extends, and
   of a walk whose gate cancels wait for egress. The proof assumes none of these, and the SVA checker
   skips such walks. The specification's form ts + 4V + 20 is only derived from the proved one, not

@@ -313,9 +313,11 @@ an earlier cycle than its first beat and none that arrived in the same or a late
 Egress
 ------
 
-Every order is forwarded beat by beat, in arrival order, through a 16-beat skid buffer. Its first beat
-can appear on egress in the cycle after its arrival. ``m_egress_tlast`` is 1 on the second beat of every
-record and only there. An order with a framing error is still sent as a whole two-beat record: a
+Every order is forwarded beat by beat, in arrival order, through a 16-beat skid buffer. When every
+beat of the earlier orders has left by the end of cycle t0 and ``m_egress_tready`` is high from cycle
+t0 on, an order's two beats leave in cycles t0 + 1 and t0 + 2, or, when a gate cancel is on egress in
+cycle t0 + 1, in the two cycles after that cancel's second beat. ``m_egress_tlast`` is 1 on the
+second beat of every record and only there. An order with a framing error is still sent as a whole two-beat record: a
 missing second beat is sent as all zeros. The data of every beat that arrived is forwarded unchanged.
 
 .. list-table:: Egress tuser
@@ -972,7 +974,9 @@ accepted one cycle later (ta = tw + 1) returns the new one. Note also:
 - A shadow register reads back the shadow copy, which a COMMIT leaves as it is.
 - A refused or failed READ, every WRITE and every STAGE leave TABLE_DATA unchanged. Because the port
   takes one write at a time, no TABLE_DATA write can meet a running command.
-- The interval tw + 1 to tb - 2 is empty for a command refused at once, because its tb is tw + 2.
+- Every refused table command other than a STAGE into a full bank and a state-table command that
+  finds no idle report slot answers at tb = tw + 2, so the interval tw + 1 to tb - 2 is empty for
+  it.
 - KILL_GLOBAL reads 1 while the kill pin holds the global bit, whatever was written (see Kill). A
   KILL_ACCOUNT write with an out-of-range index changes nothing.
 - A counter read returns the count held in cycle ta + 1. Writes to counters are ignored.

@@ -525,7 +525,9 @@ bound to ``erd_gate`` by ``dv/checkers/erd_bind_cover.sv``. Reason cover points 
        cover_reference_ignored, cover_reason_ref_missing, cover_reason_ref_stale
    * - S6
      - Egress: every order forwarded whole through a 16-beat skid buffer, missing beats sent as zero,
-       ingress held only when the skid buffer has no room, gate cancels only between records
+       ingress held only when the skid buffer has no room, gate cancels only between records. The
+       cycles in which an order's beats leave are checked by the skid buffer's assertions
+       (doc/formal.rst), not by the scoreboard
      - skid_backpressure, framing, kill, session_interleave, walk_sinks_stalled,
        walk_matched_egress
      - cover_skid_full, cover_gate_cancel_egress, cover_gate_cancel_waiting,

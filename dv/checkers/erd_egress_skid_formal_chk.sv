@@ -185,6 +185,11 @@ module erd_egress_skid_formal_chk
   client_wait_a :
   assert property (@(posedge clk) disable iff (!rst_n) client_wait_q <= 2'd1);
 
+  // NO IDLE CYCLE
+  merge_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      client_count != 0 || cancel_held_q && !(record_open_q && !record_gate_q) |-> m_egress_tvalid);
+
   // HOLD UNDER BACKPRESSURE
   stall_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n) m_egress_tvalid && !m_egress_tready |=>

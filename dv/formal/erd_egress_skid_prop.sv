@@ -363,6 +363,16 @@ module erd_egress_skid_prop
     end
   end
 
+  // NO IDLE CYCLE
+  // A beat is offered whenever one may leave: a client beat is held, or a cancel is held and no
+  // client record is half sent. With the wait bounds this counts cycles, not only records.
+  always_comb begin
+    if (checking && (client_count_q != '0 || cancel_held_q && !(record_open_q && !record_gate_q)))
+    begin
+      merge_offered_a : assert (m_egress_tvalid);
+    end
+  end
+
   // HOLD UNDER BACKPRESSURE
   always_comb begin
     if (checking && egress_stalled_q) begin
