@@ -107,8 +107,8 @@ every target in 5,584 s (1:33:04) with 10,980 s of CPU (/usr/bin/time), under th
 allow it there. The other six cores ran two layouts, make synth and test builds throughout, so the
 figure is high by an unmeasured amount. The commits after 0007b71 up to the one that added this
 figure changed documents and how one test (walker_stall) computes the end of its lap. The
-two-core figure has not been measured again since. On commit e69654e, with 199 top-level runs,
-.ci/run from a clean clone with an empty HOME passed every target in 1,352 s on eight cores shared
+two-core figure has not been measured again since. On commit 6b2d218, with 199 top-level runs,
+.ci/run from a clean clone with an empty HOME passed every target in 1,356 s on eight cores shared
 with a unit layout.
 
 make mutants is kept short because each row builds on one compile job with ccache (installed by
@@ -142,9 +142,9 @@ layout tops, their sizes, the port budgets and the paths between tops are descri
 | Clock | 425 MHz (2,353 ps) at the slow corner | met after synthesis at full size: worst slack +314.5 ps over 144,315 endpoints, in u_order_table, u_exposure +505.1 ps (commit 134ee16) | make synth |
 | Full-size size | below the first synthesis (534,615 cells, 58,221 flops) | 688,562 cells in the synthesis statistics, not met (commit 134ee16) | make synth |
 | Protocol models | no error | order protocol 124,224 states, table pipeline 365,818 and 98,226 states in two runs, no error; every fault variant fails as expected | make model, make model-variants |
-| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit e69654e: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
-| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data. In the .ci/run rehearsal of commit e69654e they gave 26 killed and 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), with none waived or surviving. m38 is now killed by a bound assertion of the reference tables | make mutants |
-| Coverage | 90% of lines and branches, every cover point | lines 2,769 of 2,770 (100.0%), branches 1,333 of 1,346 (99.0%), 115 of 115 cover points hit, over the 199 passing runs of the .ci/run rehearsal of commit e69654e | make coverage |
+| Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit 6b2d218: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
+| Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data. In the .ci/run rehearsal of commit 6b2d218 they gave 26 killed and 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), with none waived or surviving. m38 is now killed by a bound assertion of the reference tables | make mutants |
+| Coverage | 90% of lines and branches, every cover point | lines 2,771 of 2,772 (100.0%), branches 1,333 of 1,346 (99.0%), 115 of 115 cover points hit, over the 199 passing runs of the .ci/run rehearsal of commit 6b2d218 | make coverage |
 | Unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC) | Met at both corners, with 0 DRC and 0 unrouted nets, by eight of the 21 tops laid out again this round: erd_order_apply (setup +127.1 ps at WC and +244.7 ps at BC, hold +105.6 ps at WC and +72.4 ps at BC, commit 9e5269a), erd_bucket_update (+1,064.8, +1,491.9, +107.7, +73.5 ps), erd_exposure_figures (+477.0, +1,110.3, +143.5, +91.1 ps), erd_audit (+206.7, +943.8, +27.3, +18.3 ps), erd_report_proc (+148.6, +878.2, +37.3, +25.6 ps) erd_order_resolve (+421.4, +1,035.9, +113.5, +76.4 ps) erd_order_reduce (+16.8, +627.7, +108.9, +75.5 ps) and erd_credit_check (+87.6, +1,097.8, +233.0, +130.0 ps), the last seven on commit c77b056, whose RTL and budgets of these tops are those of main. Not known for five more tops that routed cleanly earlier with no negative setup at WC or hold at BC, but whose setup at BC and hold at WC were not read: erd_position_check, erd_exposure_update, erd_check_eval, erd_order_images and erd_notional_mul (doc/timing.rst). Not met by erd_position_table (stopped in detailed routing at 22.9 GB) and erd_ref_price (stopped earlier), and erd_ingress, erd_regs, erd_ref_tables, erd_rate_kill, erd_account_state and erd_fwd_history have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
