@@ -1515,6 +1515,66 @@ Each is less than the setup slack that the top's layout left.
      - 0:24:56
      - 9.4 GB
      - met
+   * - ``erd_regs``
+     - 38d8415
+     - all steps
+     - 37,296
+     - 4,274
+     - 0
+     - 18.2%
+     - 555.2
+     - 0.0
+     - 775.5
+     - 0.0
+     - 2.5
+     - 0.0
+     - 7.3
+     - 0.0
+     - 0
+     - 0
+     - 0:49:19
+     - 15.4 GB
+     - met
+   * - ``erd_order_images``
+     - 38d8415
+     - all steps
+     - 29,248
+     - 0
+     - 0
+     - 7.4%
+     - 118.8
+     - 0.0
+     - 416.8
+     - 0.0
+     - 112.1
+     - 0.0
+     - 75.9
+     - 0.0
+     - 0
+     - 0
+     - 0:37:14
+     - 9.6 GB
+     - met
+   * - ``erd_account_state``
+     - 38d8415
+     - 5_1_grt, detailed routing stopped by the kernel at 24.3 GB
+     - 60,081 (5_1_grt)
+     - 4,709 (synthesis)
+     - 8 (5_1_grt)
+     - 21.2% (5_1_grt)
+     - 166.0 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - 674.4 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - 22.0 (5_1_grt)
+     - 0.0 (5_1_grt)
+     - -19.9 (5_1_grt)
+     - -33.2 (5_1_grt)
+     - not reached
+     - not reached
+     - 0:48:53 to the stop
+     - 23.2 GB to the stop
+     - not met, routing stopped
 
 The rows of commits c77b056 and 9e5269a were read by ``make pnr-row``, which reads setup and hold at
 both corners, and the runs went one at a time with ``NUM_CORES`` at four, beside test builds and
@@ -1526,6 +1586,19 @@ first run at 13.7 GB while test builds took the rest of the memory, and the seco
 global routing. Its row sums the step logs of both. ``erd_position_table`` grew to 63,851 cells
 after global routing, and its detailed routing reached 22.9 GB, nearly all of the machine, with
 6,357 violations at half of its first iteration. It was stopped there.
+
+The rows of commit 38d8415 were read by ``make pnr-row`` in one clone of that commit, whose RTL,
+``syn/`` and port budgets are those of main now, and the runs went one at a time. ``erd_regs`` was
+laid out twice. The kernel stopped the detailed routing of its first run, with ``NUM_CORES`` at six,
+at 13.0 GB while a ``.ci/run`` rehearsal took the rest of the memory. The second run, with
+``NUM_CORES`` at four, went on from global routing, and its row sums the step logs of both. Its
+hold slack is thin at both corners (+2.5 ps at WC, +7.3 ps at BC). ``erd_account_state``, with
+``NUM_CORES`` at six, grew to 60,081 cells after global routing. A two-core ``.ci/run`` that had
+started beside it lost its build to the kernel when detailed routing began, and was stopped. The
+detailed routing then ran alone, reached 24.3 GB (``/usr/bin/time``) at 60% of its first iteration
+with 4,838 violations, and was stopped by the kernel. This is its first attempt. Its hold at BC
+after global routing was -19.9 ps. ``erd_order_images`` ran with ``NUM_CORES`` at four and nothing
+else on the machine.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1700,6 +1773,26 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:25:37
      - 9.45 GB
+   * - ``erd_regs``, first run, stopped
+     - 38d8415
+     - 6
+     - 0:19:48
+     - 13.03 GB
+   * - ``erd_regs``, from global routing
+     - 38d8415
+     - 4
+     - 0:34:44
+     - 16.17 GB
+   * - ``erd_account_state``, stopped
+     - 38d8415
+     - 6
+     - 0:49:25
+     - 24.34 GB
+   * - ``erd_order_images``
+     - 38d8415
+     - 4
+     - 0:38:02
+     - 10.02 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
@@ -2215,23 +2308,19 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* No unit layout has been read at both corners. Of the 21 unit layout tops, twelve were laid out
-  to the end with no negative figure among setup at WC and hold at BC: ``erd_bucket_update``,
-  ``erd_check_eval``, ``erd_exposure_figures``, ``erd_exposure_update``, ``erd_order_resolve``,
-  ``erd_order_apply``, ``erd_position_check``, ``erd_order_reduce``, ``erd_order_images``,
-  ``erd_report_proc``, ``erd_credit_check`` and ``erd_notional_mul``. Their setup at BC and hold at
-  WC were not read, and none of them has been laid out again, so none is known to meet the target.
-  The runs
-  of ``erd_ref_price`` were stopped before the end, and eight tops were not started: ``erd_ingress``,
-  ``erd_regs``, ``erd_ref_tables``, ``erd_rate_kill``, ``erd_audit``, ``erd_position_table``,
-  ``erd_account_state`` and ``erd_fwd_history``.
+* Of the 21 unit layout tops, ten meet the layout target at both corners (Unit layouts). Four more
+  (``erd_position_check``, ``erd_exposure_update``, ``erd_check_eval`` and ``erd_notional_mul``)
+  were laid out to the end before both corners were read, and have not been laid out again, so they
+  are not known to meet it. The detailed routing of ``erd_position_table`` (22.9 GB) and of
+  ``erd_account_state`` (24.3 GB) was stopped for memory, and the runs of ``erd_ref_price`` were
+  stopped before the end. Four tops were not started: ``erd_ingress``, ``erd_ref_tables``,
+  ``erd_rate_kill`` and ``erd_fwd_history``.
 * ``erd_check_eval`` has not been laid out with the split of ``expo_eval_flags_l3``. Its
   layout on the default delays predates the split.
-* Of the combinational tops, only ``erd_order_apply`` and ``erd_position_check`` have been laid out
-  with their port budgets. The
-  budgets come from the quick synthesis of each unit with the tops kept as modules, not from a
-  netlist of ``make synth`` or of ``make pnr``. The budgets of ``erd_order_table`` were regenerated
-  on commit 915bd8f, where that run meets, and none of its four tops has been laid out with them.
-  The setup of the loop round with wires is timed only by the gate layout, which has not finished.
+* Of the combinational tops, ``erd_position_check`` and ``erd_exposure_update`` have not been laid
+  out with the port budgets in ``syn/budget``: the first with an older budget (commit 9426eab), the
+  second on the default delays. The budgets come from the quick synthesis of each unit with the
+  tops kept as modules, not from a netlist of ``make synth`` or of ``make pnr``. The setup of the
+  loop round with wires is timed only by the gate layout, which has not finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
   tests, only those named above were run on a netlist, on seed 1.
