@@ -1555,6 +1555,26 @@ Each is less than the setup slack that the top's layout left.
      - 0:37:14
      - 9.6 GB
      - met
+   * - ``erd_check_eval``
+     - 38d8415
+     - all steps
+     - 10,004
+     - 1,427
+     - 0
+     - 11.3%
+     - 607.7
+     - 0.0
+     - 919.6
+     - 0.0
+     - 11.4
+     - 0.0
+     - 20.3
+     - 0.0
+     - 0
+     - 0
+     - 0:15:45
+     - 6.0 GB
+     - met
    * - ``erd_account_state``
      - 38d8415
      - 5_1_grt, detailed routing stopped by the kernel at 24.3 GB
@@ -1597,8 +1617,10 @@ hold slack is thin at both corners (+2.5 ps at WC, +7.3 ps at BC). ``erd_account
 started beside it lost its build to the kernel when detailed routing began, and was stopped. The
 detailed routing then ran alone, reached 24.3 GB (``/usr/bin/time``) at 60% of its first iteration
 with 4,838 violations, and was stopped by the kernel. This is its first attempt. Its hold at BC
-after global routing was -19.9 ps. ``erd_order_images`` ran with ``NUM_CORES`` at four and nothing
-else on the machine.
+after global routing was -19.9 ps. ``erd_order_images`` and ``erd_check_eval`` ran with
+``NUM_CORES`` at four and nothing else on the machine. ``erd_check_eval`` read the split input delay
+of ``expo_eval_flags_l3`` (1,325.1 ps, in the final SDC of the run) and meets with it. Its hold
+slack is +11.4 ps at WC.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1793,6 +1815,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:38:02
      - 10.02 GB
+   * - ``erd_check_eval``
+     - 38d8415
+     - 4
+     - 0:16:31
+     - 6.33 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
@@ -2308,15 +2335,12 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the 21 unit layout tops, ten meet the layout target at both corners (Unit layouts). Four more
-  (``erd_position_check``, ``erd_exposure_update``, ``erd_check_eval`` and ``erd_notional_mul``)
-  were laid out to the end before both corners were read, and have not been laid out again, so they
+* Of the 21 unit layout tops, eleven meet the layout target at both corners (Unit layouts). Three
+  more (``erd_position_check``, ``erd_exposure_update`` and ``erd_notional_mul``) were laid out to the end before both corners were read, and have not been laid out again, so they
   are not known to meet it. The detailed routing of ``erd_position_table`` (22.9 GB) and of
   ``erd_account_state`` (24.3 GB) was stopped for memory, and the runs of ``erd_ref_price`` were
   stopped before the end. Four tops were not started: ``erd_ingress``, ``erd_ref_tables``,
   ``erd_rate_kill`` and ``erd_fwd_history``.
-* ``erd_check_eval`` has not been laid out with the split of ``expo_eval_flags_l3``. Its
-  layout on the default delays predates the split.
 * Of the combinational tops, ``erd_position_check`` and ``erd_exposure_update`` have not been laid
   out with the port budgets in ``syn/budget``: the first with an older budget (commit 9426eab), the
   second on the default delays. The budgets come from the quick synthesis of each unit with the
