@@ -481,8 +481,8 @@ each has half of the slack of the path as synthesized.
 
 The split takes room from ``erd_exposure_update``. Its outputs ``order_found`` and
 ``order_position_room`` feed the flags, and their output delays went from 299.8 and 296.6 ps to
-1,084.7 and 1,081.4 ps. ``erd_exposure_update`` was laid out on the default delays and has not been
-laid out with either budget.
+1,084.7 and 1,081.4 ps. The layouts of ``erd_exposure_update`` and ``erd_check_eval`` on commit
+38d8415 were made with these delays, and both meet at both corners (Unit layouts).
 
 The slack check above read ``syn/constraint.sdc`` with the fragment, as the layout does. The same
 netlist misses by 553.6 ps from ``ingress_all_order_w2[248]`` to
@@ -1575,6 +1575,26 @@ Each is less than the setup slack that the top's layout left.
      - 0:15:45
      - 6.0 GB
      - met
+   * - ``erd_exposure_update``
+     - 38d8415
+     - all steps
+     - 11,296
+     - 0
+     - 0
+     - 3.4%
+     - 504.3
+     - 0.0
+     - 822.0
+     - 0.0
+     - 82.7
+     - 0.0
+     - 61.6
+     - 0.0
+     - 0
+     - 0
+     - 0:11:56
+     - 6.1 GB
+     - met
    * - ``erd_account_state``
      - 38d8415
      - 5_1_grt, detailed routing stopped by the kernel at 24.3 GB
@@ -1617,10 +1637,12 @@ hold slack is thin at both corners (+2.5 ps at WC, +7.3 ps at BC). ``erd_account
 started beside it lost its build to the kernel when detailed routing began, and was stopped. The
 detailed routing then ran alone, reached 24.3 GB (``/usr/bin/time``) at 60% of its first iteration
 with 4,838 violations, and was stopped by the kernel. This is its first attempt. Its hold at BC
-after global routing was -19.9 ps. ``erd_order_images`` and ``erd_check_eval`` ran with
-``NUM_CORES`` at four and nothing else on the machine. ``erd_check_eval`` read the split input delay
+after global routing was -19.9 ps. ``erd_order_images``, ``erd_check_eval`` and
+``erd_exposure_update`` ran with ``NUM_CORES`` at four and nothing else on the machine. ``erd_check_eval`` read the split input delay
 of ``expo_eval_flags_l3`` (1,325.1 ps, in the final SDC of the run) and meets with it. Its hold
-slack is +11.4 ps at WC.
+slack is +11.4 ps at WC. ``erd_exposure_update`` ran on the exposure budgets of commit 3dd45c1 in
+``syn/budget``, with the output delays of ``order_found`` and ``order_position_room`` that the split
+gives them.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1820,6 +1842,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:16:31
      - 6.33 GB
+   * - ``erd_exposure_update``
+     - 38d8415
+     - 4
+     - 0:12:40
+     - 6.42 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
@@ -2335,15 +2362,14 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the 21 unit layout tops, eleven meet the layout target at both corners (Unit layouts). Three
-  more (``erd_position_check``, ``erd_exposure_update`` and ``erd_notional_mul``) were laid out to the end before both corners were read, and have not been laid out again, so they
+* Of the 21 unit layout tops, twelve meet the layout target at both corners (Unit layouts). Two
+  more (``erd_position_check`` and ``erd_notional_mul``) were laid out to the end before both corners were read, and have not been laid out again, so they
   are not known to meet it. The detailed routing of ``erd_position_table`` (22.9 GB) and of
   ``erd_account_state`` (24.3 GB) was stopped for memory, and the runs of ``erd_ref_price`` were
   stopped before the end. Four tops were not started: ``erd_ingress``, ``erd_ref_tables``,
   ``erd_rate_kill`` and ``erd_fwd_history``.
-* Of the combinational tops, ``erd_position_check`` and ``erd_exposure_update`` have not been laid
-  out with the port budgets in ``syn/budget``: the first with an older budget (commit 9426eab), the
-  second on the default delays. The budgets come from the quick synthesis of each unit with the
+* Of the combinational tops, ``erd_position_check`` has not been laid out with the port budget in
+  ``syn/budget``, only with an older one (commit 9426eab). The budgets come from the quick synthesis of each unit with the
   tops kept as modules, not from a netlist of ``make synth`` or of ``make pnr``. The setup of the
   loop round with wires is timed only by the gate layout, which has not finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
