@@ -840,8 +840,9 @@ regenerated on commit 915bd8f (see Accept images of the report lane below), whic
 
 The exposure budgets in ``syn/budget`` are now those of commit 3dd45c1, which gives every sum of
 the order's image in ``erd_position_check`` its own copy of two round flags (see Run after the
-position range logic). No exposure top has been laid out with them. Against the budgets that the
-layouts above used, they take at most this much more time from a top on any port:
+position range logic). The exposure rows of commits c77b056 and 38d8415 use them, and the earlier
+exposure rows do not. Against the budgets that those earlier layouts used, they take at most this
+much more time from a top on any port:
 
 * ``erd_position_check``: 11.4 ps (``report_first``), and the copies of the round flags are new
   ports that its layout has not had.
@@ -849,7 +850,7 @@ layouts above used, they take at most this much more time from a top on any port
 * ``erd_exposure_figures``: 74.7 ps (``position_before``).
 * ``erd_bucket_update``: 16.5 ps (``level``).
 
-Each is less than the setup slack that the top's layout left.
+Each is less than the setup slack that the top's earlier layout left.
 
 .. list-table:: Unit layouts at 4,096 entries
    :header-rows: 1
