@@ -845,7 +845,7 @@ exposure rows do not. Against the budgets that those earlier layouts used, they 
 much more time from a top on any port:
 
 * ``erd_position_check``: 11.4 ps (``report_first``), and the copies of the round flags are new
-  ports that its layout has not had.
+  ports that its earlier layouts did not have.
 * ``erd_exposure_update``: 7.8 ps (``report_first``).
 * ``erd_exposure_figures``: 74.7 ps (``position_before``).
 * ``erd_bucket_update``: 16.5 ps (``level``).
@@ -1596,6 +1596,26 @@ Each is less than the setup slack that the top's earlier layout left.
      - 0:11:56
      - 6.1 GB
      - met
+   * - ``erd_position_check``
+     - 38d8415
+     - all steps
+     - 45,840
+     - 0
+     - 0
+     - 22.3%
+     - 255.9
+     - 0.0
+     - 1,227.4
+     - 0.0
+     - 242.5
+     - 0.0
+     - 135.1
+     - 0.0
+     - 0
+     - 0
+     - 0:20:08
+     - 6.8 GB
+     - met
    * - ``erd_account_state``
      - 38d8415
      - 5_1_grt, detailed routing stopped by the kernel at 24.3 GB
@@ -1638,12 +1658,14 @@ hold slack is thin at both corners (+2.5 ps at WC, +7.3 ps at BC). ``erd_account
 started beside it lost its build to the kernel when detailed routing began, and was stopped. The
 detailed routing then ran alone, reached 24.3 GB (``/usr/bin/time``) at 60% of its first iteration
 with 4,838 violations, and was stopped by the kernel. This is its first attempt. Its hold at BC
-after global routing was -19.9 ps. ``erd_order_images``, ``erd_check_eval`` and
-``erd_exposure_update`` ran with ``NUM_CORES`` at four and nothing else on the machine. ``erd_check_eval`` read the split input delay
+after global routing was -19.9 ps. ``erd_order_images``, ``erd_check_eval``,
+``erd_exposure_update`` and ``erd_position_check`` ran with ``NUM_CORES`` at four and nothing else
+on the machine. ``erd_check_eval`` read the split input delay
 of ``expo_eval_flags_l3`` (1,325.1 ps, in the final SDC of the run) and meets with it. Its hold
-slack is +11.4 ps at WC. ``erd_exposure_update`` ran on the exposure budgets of commit 3dd45c1 in
-``syn/budget``, with the output delays of ``order_found`` and ``order_position_room`` that the split
-gives them.
+slack is +11.4 ps at WC. ``erd_exposure_update`` and ``erd_position_check`` ran on the exposure
+budgets of commit 3dd45c1 in ``syn/budget``, ``erd_exposure_update`` with the output delays of
+``order_found`` and ``order_position_room`` that the split gives them, and ``erd_position_check``
+with the copies of the round flags.
 
 The cell counts after placement include the tap cells and the buffers that placement adds to a die
 sized for the port bits. The run time of a row is the sum of the flow's step logs, and its peak
@@ -1848,6 +1870,11 @@ memory is the largest of any step. The whole ``make pnr`` was also run under ``/
      - 4
      - 0:12:40
      - 6.42 GB
+   * - ``erd_position_check``
+     - 38d8415
+     - 4
+     - 0:20:52
+     - 7.14 GB
 
 The four rows of commit 95b009e ran one at a time with ``NUM_CORES`` at four, beside ``make synth``
 and test builds. ``erd_order_images`` has no negative figure among those read on that commit, with
@@ -2363,15 +2390,15 @@ What was not run
 * ``make synth`` times the full-size gate before placement, with no wire parasitics, no hold check,
   no fast corner and no recovery or removal check.
 * The whole gate was not laid out again. Its best run stopped in global placement.
-* Of the 21 unit layout tops, twelve meet the layout target at both corners (Unit layouts). Two
-  more (``erd_position_check`` and ``erd_notional_mul``) were laid out to the end before both corners were read, and have not been laid out again, so they
-  are not known to meet it. The detailed routing of ``erd_position_table`` (22.9 GB) and of
-  ``erd_account_state`` (24.3 GB) was stopped for memory, and the runs of ``erd_ref_price`` were
-  stopped before the end. Four tops were not started: ``erd_ingress``, ``erd_ref_tables``,
-  ``erd_rate_kill`` and ``erd_fwd_history``.
-* Of the combinational tops, ``erd_position_check`` has not been laid out with the port budget in
-  ``syn/budget``, only with an older one (commit 9426eab). The budgets come from the quick synthesis of each unit with the
-  tops kept as modules, not from a netlist of ``make synth`` or of ``make pnr``. The setup of the
-  loop round with wires is timed only by the gate layout, which has not finished.
+* Of the 21 unit layout tops, thirteen meet the layout target at both corners (Unit layouts).
+  ``erd_notional_mul`` was laid out to the end before both corners were read, and has not been laid
+  out again, so it is not known to meet it. The detailed routing of ``erd_position_table``
+  (22.9 GB) and of ``erd_account_state`` (24.3 GB) was stopped for memory, and the runs of
+  ``erd_ref_price`` were stopped before the end. Four tops were not started: ``erd_ingress``,
+  ``erd_ref_tables``, ``erd_rate_kill`` and ``erd_fwd_history``.
+* Every combinational top has been laid out with the port budget in ``syn/budget``. The budgets
+  come from the quick synthesis of each unit with the tops kept as modules, not from a netlist of
+  ``make synth`` or of ``make pnr``. The setup of the loop round with wires is timed only by the
+  gate layout, which has not finished.
 * The reset check of ``make gls`` was not run on the netlist of commit 214feef. Of the top-level
   tests, only those named above were run on a netlist, on seed 1.
