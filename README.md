@@ -145,7 +145,7 @@ layout tops, their sizes, the port budgets and the paths between tops are descri
 | Formal | proofs close | 10 of 10 pass in the .ci/run rehearsal of commit 6b2d218: the FIFO, the AXI4-Lite slave and the state-table access bound unbounded, the history, wheel, skid and the walker's walk-end bound by k-induction, and key ownership of both hashed tables bounded at 19 cycles from reset (doc/formal.rst) | make formal |
 | Mutants | every live mutant killed or shown equivalent | 32 live rows, 17 control and 15 data. In the .ci/run rehearsal of commit 6b2d218 they gave 26 killed and 6 proved equivalent by eqy (m34, m39, m42, m53, m54, m55), with none waived or surviving. m38 is now killed by a bound assertion of the reference tables | make mutants |
 | Coverage | 90% of lines and branches, every cover point | lines 2,771 of 2,772 (100.0%), branches 1,333 of 1,346 (99.0%), 115 of 115 cover points hit, over the 199 passing runs of the .ci/run rehearsal of commit 6b2d218 | make coverage |
-| Unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC) | Met at both corners, with 0 DRC and 0 unrouted nets, by thirteen of the 21 tops: erd_order_apply (setup +127.1 ps at WC and +244.7 ps at BC, hold +105.6 ps at WC and +72.4 ps at BC, commit 9e5269a), erd_bucket_update (+1,064.8, +1,491.9, +107.7, +73.5 ps), erd_exposure_figures (+477.0, +1,110.3, +143.5, +91.1 ps), erd_audit (+206.7, +943.8, +27.3, +18.3 ps), erd_report_proc (+148.6, +878.2, +37.3, +25.6 ps), erd_order_resolve (+421.4, +1,035.9, +113.5, +76.4 ps), erd_order_reduce (+16.8, +627.7, +108.9, +75.5 ps) and erd_credit_check (+87.6, +1,097.8, +233.0, +130.0 ps) on commit c77b056, and erd_regs (+555.2, +775.5, +2.5, +7.3 ps), erd_order_images (+118.8, +416.8, +112.1, +75.9 ps) erd_check_eval (+607.7, +919.6, +11.4, +20.3 ps, on the split input delay of expo_eval_flags_l3) erd_exposure_update (+504.3, +822.0, +82.7, +61.6 ps) and erd_position_check (+255.9, +1,227.4, +242.5, +135.1 ps) on commit 38d8415. The RTL and budgets of these tops on those commits are those of main. Not known for erd_notional_mul, which routed cleanly earlier with no negative setup at WC or hold at BC, but whose setup at BC and hold at WC were not read (doc/timing.rst). Not met by erd_position_table (stopped in detailed routing at 22.9 GB), erd_account_state (stopped by the kernel in detailed routing at 24.3 GB) and erd_ref_price (stopped earlier), and erd_ingress, erd_ref_tables, erd_rate_kill and erd_fwd_history have not been laid out | make pnr TOP=module, make pnr-row |
+| Unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (WC and BC) | Met at both corners, with 0 DRC and 0 unrouted nets, by thirteen of the 21 tops: erd_order_apply (setup +127.1 ps at WC and +244.7 ps at BC, hold +105.6 ps at WC and +72.4 ps at BC, commit 9e5269a), erd_bucket_update (+1,064.8, +1,491.9, +107.7, +73.5 ps), erd_exposure_figures (+477.0, +1,110.3, +143.5, +91.1 ps), erd_audit (+206.7, +943.8, +27.3, +18.3 ps), erd_report_proc (+148.6, +878.2, +37.3, +25.6 ps), erd_order_resolve (+421.4, +1,035.9, +113.5, +76.4 ps), erd_order_reduce (+16.8, +627.7, +108.9, +75.5 ps) and erd_credit_check (+87.6, +1,097.8, +233.0, +130.0 ps) on commit c77b056, and erd_regs (+555.2, +775.5, +2.5, +7.3 ps), erd_order_images (+118.8, +416.8, +112.1, +75.9 ps), erd_check_eval (+607.7, +919.6, +11.4, +20.3 ps, on the split input delay of expo_eval_flags_l3), erd_exposure_update (+504.3, +822.0, +82.7, +61.6 ps) and erd_position_check (+255.9, +1,227.4, +242.5, +135.1 ps) on commit 38d8415. The RTL and budgets of these tops on those commits are those of main. Not known for erd_notional_mul, which routed cleanly earlier with no negative setup at WC or hold at BC, but whose setup at BC and hold at WC were not read (doc/timing.rst). Not met by erd_position_table (stopped in detailed routing at 22.9 GB), erd_account_state (stopped by the kernel in detailed routing at 24.3 GB) and erd_ref_price (stopped earlier), and erd_ingress, erd_ref_tables, erd_rate_kill and erd_fwd_history have not been laid out | make pnr TOP=module, make pnr-row |
 | Gate-level netlist | passes one top-level test, and leaves reset from X with every control output known | On the 603,423-cell netlist of commit 91db935: reset from X passed in Icarus, with every control output known in all 4,366 cycles and all 1,023 STATUS reads during init known. smoke seed 1 passed at cycle 5,214, and static_checks, reports, exposure, buckets, skid_backpressure, kill, commit, full_rate, walk_rate, kill_during_init and reset_traffic passed on seed 1. random_mix had not finished | make gls |
 
 Timing, the layouts and the gate-level test are described in
@@ -179,11 +179,11 @@ Timing, the layouts and the gate-level test are described in
   routing and was stopped in detailed routing at 22.9 GB. erd_account_state grew to 60,081 cells
   after global routing, and its detailed routing alone on the machine reached 24.3 GB and was
   stopped by the kernel (first attempt). Runs of erd_ref_price were stopped in detailed routing at
-  about 11 GB. Four tops have not been laid out: erd_ingress, erd_ref_tables,
-  erd_rate_kill and erd_fwd_history. Detailed routing of erd_audit reached 14.9 GB, erd_regs
-  15.4 GB and erd_notional_mul 20.6 GB, so such a run must have the machine to itself. The logic of
-  erd_exposure and erd_order_table outside their sub-modules, and the RAM banks and slot mux of
-  erd_table_banks, are in no layout top yet.
+  about 11 GB. Four tops have not been laid out: erd_ingress, erd_ref_tables, erd_rate_kill and
+  erd_fwd_history. Detailed routing of erd_audit reached 14.9 GB, erd_regs 15.4 GB and
+  erd_notional_mul 20.6 GB, so such a run must have the machine to itself. The logic of erd_exposure
+  and erd_order_table outside their sub-modules, and the RAM banks and slot mux of erd_table_banks,
+  are in no layout top yet.
 - The port budgets have three limits (doc/timing.rst). They come from the quick synthesis of each
   unit with the combinational tops kept as modules, not from the flow's netlist. The unit inputs are launched at the slowest clock-to-output
   delay among the unit's own flops, which does not see the load that the driving flop has in other
