@@ -318,7 +318,8 @@ beat of the earlier orders has left by the end of cycle t0 and ``m_egress_tready
 t0 on, an order's two beats leave in cycles t0 + 1 and t0 + 2, or, when a gate cancel is on egress in
 cycle t0 + 1, in the two cycles after that cancel's second beat. ``m_egress_tlast`` is 1 on the
 second beat of every record and only there. An order with a framing error is still sent as a whole
-two-beat record: a missing second beat is sent as all zeros. The data of every beat that arrived is forwarded unchanged.
+two-beat record: a missing second beat is sent as all zeros. The data of every beat that arrived is
+forwarded unchanged.
 
 .. list-table:: Egress tuser
    :header-rows: 1

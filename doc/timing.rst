@@ -1660,9 +1660,8 @@ detailed routing then ran alone, reached 24.3 GB (``/usr/bin/time``) at 60% of i
 with 4,838 violations, and was stopped by the kernel. This is its first attempt. Its hold at BC
 after global routing was -19.9 ps. ``erd_order_images``, ``erd_check_eval``,
 ``erd_exposure_update`` and ``erd_position_check`` ran with ``NUM_CORES`` at four and nothing else
-on the machine. ``erd_check_eval`` read the split input delay
-of ``expo_eval_flags_l3`` (1,325.1 ps, in the final SDC of the run) and meets with it. Its hold
-slack is +11.4 ps at WC. ``erd_exposure_update`` and ``erd_position_check`` ran on the exposure
+on the machine. ``erd_check_eval`` read the split input delay of ``expo_eval_flags_l3`` (1,325.1 ps,
+in the final SDC of the run) and meets with it. Its hold slack is +11.4 ps at WC. ``erd_exposure_update`` and ``erd_position_check`` ran on the exposure
 budgets of commit 3dd45c1 in ``syn/budget``, ``erd_exposure_update`` with the output delays of
 ``order_found`` and ``order_position_room`` that the split gives them, and ``erd_position_check``
 with the copies of the round flags.

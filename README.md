@@ -177,8 +177,9 @@ Timing, the layouts and the gate-level test are described in
   of commit 214feef and before hold repair, hold was -373.4 ps at WC against -286.0 ps at BC. Hold
   at BC was +15.8 ps in erd_notional_mul. erd_position_table grew to 63,851 cells after global
   routing and was stopped in detailed routing at 22.9 GB. erd_account_state grew to 60,081 cells
-  after global routing, and its detailed routing alone on the machine reached 24.3 GB and was
-  stopped by the kernel (first attempt). Runs of erd_ref_price were stopped in detailed routing at
+  after global routing, and its detailed routing, alone on the machine once a two-core .ci/run
+  beside it had lost its build and been stopped, reached 24.3 GB and was stopped by the kernel
+  (first attempt). Runs of erd_ref_price were stopped in detailed routing at
   about 11 GB. Four tops have not been laid out: erd_ingress, erd_ref_tables, erd_rate_kill and
   erd_fwd_history. Detailed routing of erd_audit reached 14.9 GB, erd_regs 15.4 GB and
   erd_notional_mul 20.6 GB, so such a run must have the machine to itself. The logic of erd_exposure
